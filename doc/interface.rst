@@ -1,0 +1,501 @@
+Brazos-DIR interface specification
+==================================
+
+Brazos-DIR is the home directory slice of one tile in a 128-tile processor. It
+tracks every block of its home that a private L2 cache holds, decides each
+coherence transaction, sends the snoops and grants, and commands the tile's LLC
+bank, which moves the data. Each directory entry holds either one block with a
+128-bit sharer vector or one private region of up to 16 blocks with an owner and
+a presence bitmap. The organization follows the cost-effective dual-grain
+directory of "Analysis and Implementation Alternatives of Multi-grain Coherence
+Directories" (sections 3.3, 5 and 6).
+
+This document specifies what you see at the ports and registers. It is written
+so that you can build a reference model and a testbench from it alone.
+
+Sizes
+-----
+
+============================== ==========================================
+Item                           Value
+============================== ==========================================
+Cores (requesters)             128, ids 0 to 127
+Physical address               48 bits, 64-byte blocks, 42-bit block address
+Directory                      16,384 entries, 16 ways of 1,024 sets
+Region size                    1, 2, 4, 8 or 16 blocks (run-time mode)
+Trackers                       64
+Retry queue                    32 entries
+Flit                           128 bits
+Message                        1 flit, or 5 flits (header and 64 data bytes)
+Snoop-out and response-out     credits, 8 each after reset (parameters
+credits                        ``SNP_CREDITS`` and ``RSP_CREDITS``)
+============================== ==========================================
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. ``rst_n`` is a synchronous, active-low
+reset.
+
+================== ===== ======= ==================================================
+Port               Dir   Width   Description
+================== ===== ======= ==================================================
+clk                in    1       Clock, 360 MHz target
+rst_n              in    1       Synchronous reset, active low
+home_id            in    7       This slice's tile id, static while out of reset
+req_in_valid       in    1       Request-in flit valid
+req_in_ready       out   1       Request-in flit accepted when both are high
+req_in_head        in    1       First flit of a message
+req_in_tail        in    1       Last flit of a message
+req_in_flit        in    128     Flit
+rsp_in_valid       in    1       Response-in flit valid
+rsp_in_ready       out   1       Response-in flit accepted when both are high
+rsp_in_head        in    1       First flit of a message
+rsp_in_tail        in    1       Last flit of a message
+rsp_in_flit        in    128     Flit
+snp_out_valid      out   1       Snoop-out flit, sent in this cycle
+snp_out_head       out   1       First flit (always 1, snoops are one flit)
+snp_out_tail       out   1       Last flit (always 1)
+snp_out_flit       out   128     Flit
+snp_out_credit     in    1       One credit returned by the mesh
+rsp_out_valid      out   1       Response-out flit, sent in this cycle
+rsp_out_head       out   1       First flit (always 1)
+rsp_out_tail       out   1       Last flit (always 1)
+rsp_out_flit       out   128     Flit
+rsp_out_credit     in    1       One credit returned by the mesh
+llc_req_valid      out   1       LLC command valid
+llc_req_ready      in    1       LLC command accepted when both are high
+llc_req_op         out   2       1 ReadSend, 2 Write, 3 Flush
+llc_req_addr       out   42      Block address
+llc_req_core       out   7       ReadSend: requester that receives the data
+llc_req_txn        out   8       ReadSend: requester's transaction id
+llc_req_grant      out   2       ReadSend: 1 S, 2 E, 3 M
+llc_req_tracker    out   6       ReadSend: home tracker id
+llc_req_gen        out   8       ReadSend: that tracker's generation
+llc_req_data       out   512     Write: the block, byte 0 in bits 7:0
+llc_rsp_valid      in    1       LLC response valid
+llc_rsp_ready      out   1       LLC response accepted when both are high
+llc_rsp_op         in    2       1 WriteDone, 2 FlushDone
+llc_rsp_addr       in    42      WriteDone: block address of the Write
+psel ... pslverr   -     -       APB4 completer, 12-bit address, 32-bit data
+irq                out   1       Level interrupt, see the IRQ registers
+================== ===== ======= ==================================================
+
+Valid/ready ports transfer a flit or command in every cycle in which both valid
+and ready are high at the rising edge. A sender holds valid and the payload
+until the transfer. The slice never lowers ``llc_req_valid`` before the transfer
+and never changes its payload while it waits.
+
+On the credit ports the slice sends a flit only while it holds a credit. Each
+sent flit takes one credit and each cycle with the credit input high returns
+one. The counters start at ``SNP_CREDITS`` and ``RSP_CREDITS`` when reset ends.
+The mesh and the LLC bank must accept every response the slice sends them
+(snoop out and response out never stall beyond the credits, and
+``llc_rsp_ready`` is held high by the slice outside reset).
+
+Flits
+-----
+
+A message is one header flit, followed by four data flits for PutM, FwdData,
+WbData and Data. ``head`` marks the header and ``tail`` the last flit. Data
+flit ``n`` (1 to 4) carries bytes ``16(n-1)`` to ``16n-1`` of the block, byte 0
+in bits 7:0.
+
+Header flit fields (bit 0 is the least significant bit of the flit):
+
+========== ======== ====================================================
+Field      Bits     Meaning
+========== ======== ====================================================
+opcode     4:0      Message type, see below
+src        12:5     Sending node (core id 0 to 127, or the home id)
+dst        20:13    Receiving node
+requester  28:21    Core that gets the data (forwards), else the requester
+txn        36:29    Requester's transaction id, copied into its grant
+tracker    42:37    Home tracker id
+gen        50:43    Home tracker generation
+addr       92:51    Block address (physical address bits 47:6)
+grant      94:93    0 none, 1 S, 2 E, 3 M
+mask       110:95   BackInv block mask
+data_sent  111      FwdAck: the owner sent the block to the requester
+err_code   115:112  Error: 1 reserved opcode, 2 wrong class, 3 wrong home,
+                    4 malformed
+reserved   127:116  Sent as zero, ignored on receipt
+========== ======== ====================================================
+
+Fields that a message does not use are sent as zero and ignored on receipt.
+
+Messages
+--------
+
+======= ========= ============= ==========================================================
+Opcode  Name      Channel       Fields used
+======= ========= ============= ==========================================================
+1       GetS      request in    src, txn, addr
+2       GetM      request in    src, txn, addr
+3       Upgrade   request in    src, txn, addr
+4       PutS      request in    src, txn, addr
+5       PutE      request in    src, txn, addr
+6       PutM      request in    src, txn, addr, 4 data flits
+8       Inv       snoop out     dst, tracker, gen, addr
+9       FwdGetS   snoop out     dst, requester, txn, tracker, gen, addr
+10      FwdGetM   snoop out     dst, requester, txn, tracker, gen, addr
+11      BackInv   snoop out     dst, tracker, gen, addr, mask
+16      InvAck    response in   src, tracker, gen, addr, mask (echoed)
+17      FwdAck    response in   src, tracker, gen, addr, data_sent
+18      FwdData   response in   src, tracker, gen, addr, 4 data flits
+19      WbData    response in   src, tracker, gen, addr, 4 data flits
+20      CompAck   response in   src, tracker, gen, addr
+24      GrantM    response out  dst, txn, tracker, gen, addr, grant (M)
+25      PutAck    response out  dst, txn, addr
+26      Error     response out  dst, txn, addr, err_code
+28      Data      core to core  dst, txn, tracker, gen, addr, grant, 4 data flits
+======= ========= ============= ==========================================================
+
+Every other opcode is reserved. Opcodes 1 to 6 form the request class, 8 to 11
+the snoop class, 16 to 20 the response-in class, 24 to 26 the response-out class
+and 28 the data class. Data never passes through the slice: the LLC bank sends
+it for a ReadSend, and a forwarding owner sends it for FwdGetS and FwdGetM.
+
+Outbound messages carry ``src`` equal to ``home_id`` and ``dst`` equal to the
+target core. ``requester`` in FwdGetS and FwdGetM names the core that receives
+the Data.
+
+In a BackInv, ``addr`` is a block address, and ``mask`` bit ``i`` selects block
+``(addr & ~15) + i`` of the 16-block group that contains ``addr``. For a
+region, ``addr`` is the region's first block. The acknowledgement echoes
+``addr`` and ``mask`` unchanged. Inv, FwdGetS and FwdGetM name one block and
+carry a zero mask.
+
+Address map
+-----------
+
+With a region of ``2^k`` blocks (``k`` from 0 to 4), the block address splits
+into the fields below, counted from bit 0 of the block address.
+
+===================== ========= ==========================================
+Field                 Width     Bits
+===================== ========= ==========================================
+region block index    k         k-1:0
+home                  7         k+6:k
+set                   10        k+16:k+7
+upper                 25 - k    41:k+17
+===================== ========= ==========================================
+
+In plain mode the slice whose ``home_id`` equals the home field is the home of
+the block. In hashed mode the home and set are the raw fields XORed with fixed
+folds of the upper field ``u`` (taken as a 25-bit value, zero-extended):
+
+* home = raw home XOR (u[6:0] ^ u[13:7] ^ u[20:14] ^ u[24:21])
+* set = raw set XOR (u[9:0] ^ u[19:10] ^ u[24:20])
+
+The region block index never enters a fold, so every block of a region has the
+same home and set. The cache models route requests with the same function.
+
+Directory state
+---------------
+
+For each block of its home, the slice records one of the following. The
+record is the visible state that the reference model keeps.
+
+============== ===============================================================
+State          Meaning
+============== ===============================================================
+I              No core is tracked.
+S {cores}      A block entry with one or more sharers. Each may hold the block
+               in S.
+EM {o}         A block entry with one owner, which may hold the block in E or
+               M and is the only core that may hold it.
+R {o}          The block's bit in core o's region entry. Core o may hold it in
+               E or M and no other core holds it. The directory treats it
+               exactly as EM {o}.
+============== ===============================================================
+
+A block is tracked by at most one entry. Each (region, owner) pair has at most
+one region entry in the set, and several owners may each have a region entry
+for the same region. Region entries exist only for region sizes above 1.
+
+Requests
+--------
+
+A request is decided when its lookup passes the pipeline. The directory state
+changes at that moment. The table lists the outcome for a request from core
+``r`` for block ``b``. "Private" means: set ``b``'s bit in ``r``'s region entry
+for this region if one exists in the set (same-owner extension), otherwise a
+new entry, which is a region entry {owner r, presence b} for region sizes above
+1 and a block entry EM {r} in plain sparse mode.
+
+======== ============== ================================================== ==================
+Request  State found    Outcome                                            New state
+======== ============== ================================================== ==================
+GetS     I              ReadSend E to r                                    private to r
+GetS     S              ReadSend S to r                                    S + {r}
+GetS     EM {o}, o≠r    FwdGetS to o                                       S {o, r}
+GetS     R {o}, o≠r     FwdGetS to o, demotion (o's region bit cleared)    S {o, r}
+GetS     EM/R {r}       ReadSend E to r, counted stale                     unchanged
+GetM     I              ReadSend M to r                                    private to r
+GetM     S              Inv to every sharer but r, then ReadSend M to r    EM {r}
+GetM     EM/R {o}, o≠r  FwdGetM to o                                       private to r
+GetM     EM/R {r}       ReadSend M to r, counted stale                     unchanged
+Upgrade  S, r a sharer  Inv to every sharer but r, then GrantM to r        EM {r}
+Upgrade  otherwise      served as GetM and counted stale                   as GetM
+PutS     S, r a sharer  PutAck                                             S - {r} (I if empty)
+PutE     EM/R {r}       PutAck                                             I
+PutM     EM/R {r}       Write of the data to the LLC, then PutAck          I
+PutS/E/M otherwise      PutAck, data dropped, counted stale                unchanged
+======== ============== ================================================== ==================
+
+Notes on the table:
+
+* When GetM or Upgrade finds no other sharer, the ReadSend M or GrantM is sent
+  at once.
+* GetM on EM {o} with no region entry of ``r`` reuses the way of o's entry for
+  r's new entry. GetM and GetS on R {o} clear o's bit, and a region entry whose
+  last bit is cleared becomes invalid.
+* A Put that does not match the record changes nothing, because the slice
+  cannot tell a legal crossing from a hostile message. A PutE or PutM that
+  crossed the FwdGetS that made its sender a sharer leaves a phantom sharer.
+  That is safe and costs one extra Inv later.
+* Requests from a recorded sharer are served normally (GetS from a sharer gets
+  ReadSend S and the sharer set is unchanged).
+* A GetS or GetM from the recorded owner cannot occur in legal traffic, since a
+  core's requests for one block arrive in order. It is answered with a
+  ReadSend of E or M and logged as stale (type 9).
+* Puts finish in the pipeline and use no tracker. Every GetS, GetM and Upgrade
+  uses one request tracker from its decision until it retires.
+
+Tracker id and generation
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every message that the slice sends on behalf of a transaction (ReadSend,
+GrantM, Inv, FwdGetS, FwdGetM, BackInv) carries the tracker id and generation
+of the transaction. The generation of a tracker increases by one (modulo 256)
+at every allocation. Data carries the tracker and generation of its ReadSend or
+forward, and the requester's CompAck echoes tracker, generation and address.
+
+Snoops and acknowledgements
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every snoop is answered by exactly one acknowledgement from its target, which
+echoes tracker, generation, address and mask and comes after any data that the
+snoop causes. The acknowledgement of Inv and BackInv is InvAck, that of FwdGetS
+and FwdGetM is FwdAck.
+
+A request tracker awaits one acknowledgement per snoop it sent and the
+requester's CompAck. The CompAck may arrive before, between or after the
+acknowledgements. When the last acknowledgement arrives, the tracker sends its
+follow-up (ReadSend M for GetM on S, GrantM for Upgrade). The tracker retires
+when it has every acknowledgement and the CompAck. Until then the block is
+locked: requests for it wait, so no snoop overtakes the grant before it.
+
+For a forward, FwdAck's ``data_sent`` says whether the owner sent Data to the
+requester. When it is 0, the tracker sends a ReadSend to the requester with the
+grant of the forward (S for FwdGetS, M for FwdGetM) after the FwdAck.
+
+Obligations of a cache
+^^^^^^^^^^^^^^^^^^^^^^
+
+The slice relies on the following behaviour of each private cache.
+
+* A core has at most one request or Put outstanding per block. It sends a new
+  request for a block only after the previous one completed (CompAck sent, or
+  PutAck or Error received).
+* Evictions send PutS from S, PutE from E and PutM with the data from M. The
+  block waits in the writeback buffer until PutAck. A core that holds dirty
+  data, including a dirty block in its writeback buffer, supplies that data in
+  its snoop response.
+* Inv: invalidate the block if held, then InvAck.
+* BackInv: for every block of the mask that the core holds dirty (M, or dirty
+  in the writeback buffer), send one WbData with that block's address, then
+  invalidate every block of the mask, then send one InvAck.
+* FwdGetS: if the core holds the block in E or M, or dirty in its writeback
+  buffer, it sends Data with grant S to ``requester`` (echoing txn, tracker and
+  gen), and if the block is dirty it also sends FwdData to the home. The block
+  goes to S (or stays in the writeback buffer). Then FwdAck with
+  ``data_sent`` 1. If the core does not hold the block, or holds it only clean
+  in its writeback buffer, it sends FwdAck with ``data_sent`` 0.
+* FwdGetM: as FwdGetS, but Data carries grant M, no FwdData is sent, and the
+  core invalidates its copy.
+* On Data or GrantM, the core installs the block with the grant and sends
+  CompAck to the home.
+* A core whose Upgrade crossed an Inv receives Data with grant M from the LLC
+  bank instead of GrantM.
+* Error: the request is dropped. For wrong home (after a mode change) the core
+  sends it again to the home of the new mapping.
+
+Evictions and folds
+-------------------
+
+A request that needs a new entry takes the first invalid way of the set.
+Otherwise the slice chooses a victim among the valid ways that no tracker has
+locked and that the same decision does not touch (pseudo-LRU order, which is
+not part of this interface). If every such way is locked, the request waits
+until a tracker of that set retires.
+
+* Fold: when lazy merge is on and the victim is a block entry EM {o} whose
+  owner has a region entry for the victim's region in the same set, the block's
+  bit is set in that region entry and no message is sent. If that region entry
+  is locked, the victim is evicted instead. A fold counts as a merge.
+* Block victim S {cores}: one Inv per sharer. The block is locked until every
+  InvAck has arrived.
+* Block victim EM {o}: one BackInv to o with the block's bit in the mask. A
+  dirty owner answers with WbData, which the slice writes to the LLC.
+* Region victim {o, presence}: one BackInv to o per present block, each with
+  one bit in its mask, at most one every N cycles for that victim (N from the
+  PACE register). The whole region is locked until the acknowledgement of the
+  last block, and every WbData is written to the LLC.
+
+An evicted entry leaves the directory at the decision, so the block or region
+reads as I from then on, behind the lock. Every Inv and BackInv sent for an
+eviction counts as a directory-induced invalidation.
+
+Ordering rules
+--------------
+
+Where operations meet on one block, region, set or tracker, the outcome is as
+follows.
+
+* Requests for one block are decided in the order in which request in accepted
+  them. A request that meets a lock, or an older request for the same block or
+  region waiting in the retry queue, waits in the retry queue. Waiting requests
+  are retried oldest first and ahead of new requests.
+* Requests for different blocks of one region are decided in any order, except
+  while the region is locked by an eviction. They then wait until the lock is
+  released.
+* Requests for different blocks of one set are decided in any order. Their
+  order decides which ways are free and which entry becomes a victim.
+* A request whose block or region is being evicted waits for the eviction to
+  finish and then finds state I (for example a GetS arriving while its region
+  is the chosen victim is answered with ReadSend E after the region's last
+  InvAck).
+* A Put that crosses a forward or an Inv for its block waits behind that
+  transaction, then is decided against the new record (usually stale).
+* A PutM or PutE that crosses a BackInv: the cache answers the BackInv from its
+  writeback buffer, and the Put is later stale. No data is lost.
+* A CompAck and the owner's FwdAck for one transaction may arrive in either
+  order.
+* WbData and FwdData are written to the LLC before the acknowledgement that
+  follows them is counted, so every LLC command for a block that a later
+  transaction sends comes after the write. The LLC bank executes commands for
+  one block in order.
+* A tracker id can be reused as soon as it retires. Acknowledgements of an
+  earlier use are told apart by the generation and rejected.
+
+Rejected and stale messages
+---------------------------
+
+================================= =========== ==================================== ========== ==========
+Case                              Where       Response                             Counter    Log type
+================================= =========== ==================================== ========== ==========
+Reserved opcode on request in     ingress     Error (1) to src                     rejected   1
+Wrong class on request in         ingress     Error (2) to src                     rejected   2
+Address of another home           ingress     Error (3) to src                     rejected   3
+Malformed message (length, head)  ingress     Error (4) to src, message dropped    rejected   4
+Requester id out of range (>127)  ingress     dropped, nobody can be answered      rejected   5
+Reserved or wrong class on        ingress     dropped                              rejected   1 or 2
+response in
+Acknowledgement not expected      tracker     dropped (data discarded)             rejected   6
+Put that does not match           decision    PutAck, no change                    stale      7
+Upgrade from a non-sharer         decision    served as GetM                       stale      8
+Get from the recorded owner       decision    ReadSend E or M, no change           stale      9
+Correctable ECC error             pipeline    corrected and written back           corrected  10
+Uncorrectable body error          pipeline    recovery BackInv to every core       uncorr.    11
+Uncorrectable key error           pipeline    way invalidated, uncontained         uncorr.    12
+Mode write while busy             APB         PSLVERR                              refused    13
+================================= =========== ==================================== ========== ==========
+
+An acknowledgement (InvAck, FwdAck, CompAck) or data message (FwdData, WbData)
+is accepted only when its tracker is active, its generation and address match,
+and its source is awaited: a snooped core that has not yet answered, the
+recorded owner for a region victim with the block's bit still pending, or the
+requester for a CompAck not yet received. Anything else is rejected.
+
+A message with a source id above 127 is dropped on either input. A malformed
+message is one whose first flit lacks ``head``, whose flit count does not match
+its opcode, or that starts a new ``head`` before the previous message's
+``tail``. The flits up to the next ``head`` are dropped.
+
+Registers
+---------
+
+APB4, 32-bit registers at word offsets. Reads of unmapped offsets return 0 with
+PSLVERR. ``pready`` is high in every access phase (no wait states).
+
+====== ============= ====== ===========================================================
+Offset Name          Access Fields
+====== ============= ====== ===========================================================
+0x000  ID            RO     0x425A4401
+0x004  PARAMS        RO     [7:0] cores-1 (127), [11:8] ways-1 (15), [15:12] log2 sets
+                            (10), [23:16] trackers-1 (63), [31:24] retry entries-1 (31)
+0x008  STATUS        RO     [0] reset walk running, [1] drain running, [2] flushed,
+                            [3] idle (no tracker active, retry queue empty)
+0x00C  MODE          RW     [2:0] log2 region size (0 to 4, reset 3), [4] hashed
+                            mapping (reset 0), [5] lazy merge (reset 1)
+0x010  CONTROL       WO     [0] commit a pending mode
+0x014  PACE          RW     [7:0] BackInv interval N of a region victim, cycles
+                            (reset 8, 0 acts as 1)
+0x018  IRQ_EN        RW     [0] rejected, [1] stale, [2] corrected, [3] uncorrectable,
+                            [4] refused (reset 0x1D)
+0x01C  IRQ_STATUS    W1C    same bits, set when an event of the class is logged
+0x020  ERR_INFO      RW     [0] valid, [1] overflow, [7:4] type, [15:8] source;
+                            writing 1 to bit 0 clears the log
+0x024  ERR_ADDR_LO   RO     block address bits 31:0 of the first error
+0x028  ERR_ADDR_HI   RO     [9:0] block address bits 41:32
+0x02C  ERR_COUNT     RO     errors logged since the log was cleared (saturating)
+0x040  CNT_LOOKUP    RW     lookups decided (requests, retries included)
+0x044  CNT_REGION    RW     requests that hit a region bit
+0x048  CNT_DEMOTE    RW     demotions
+0x04C  CNT_MERGE     RW     folds of a block entry into a region entry
+0x050  CNT_DIRINV    RW     Inv and BackInv messages sent for evictions and recovery
+0x054  CNT_REJECT    RW     rejected messages
+0x058  CNT_STALE     RW     stale Puts, Upgrades and Gets
+0x05C  CNT_CORR      RW     corrected ECC errors
+0x060  CNT_UNCORR    RW     uncorrectable ECC errors
+0x064  CNT_REFUSED   RW     refused mode writes
+====== ============= ====== ===========================================================
+
+Counters are 32 bits, wrap, reset to 0, and are cleared by any write. The error
+log keeps the first error after it was cleared with its type, source and
+address. Later errors increment ERR_COUNT and set the overflow bit. ``irq`` is
+high while any bit of IRQ_STATUS is set whose IRQ_EN bit is set. Stale events
+are logged like errors, but their class is disabled for the interrupt at reset.
+
+Modes
+-----
+
+A write to MODE while the slice is running starts a drain: request in stops,
+accepted requests complete, a flush walk evicts every valid way (with
+writebacks), every Write gets its WriteDone, a Flush is sent to the LLC bank and
+FlushDone is awaited. STATUS then shows flushed. Writing 1 to CONTROL bit 0
+applies the new mode and reopens request in. A write to MODE during the reset
+walk or while a drain runs is refused with PSLVERR, counted and logged (type 13).
+A write of a region size above 16 blocks is refused the same way.
+
+Reset
+-----
+
+While ``rst_n`` is low, ``req_in_ready``, ``rsp_in_ready``, ``llc_rsp_ready``,
+``snp_out_valid``, ``rsp_out_valid``, ``llc_req_valid`` and ``irq`` are low, and
+registers take their reset values. After reset the slice writes every set of
+the array with invalid entries (256 cycles). ``req_in_ready`` stays low until
+that walk ends. Response in and the LLC response port accept from the first
+cycle after reset. Inbound flits are dropped until a flit with ``head``. Credit
+counters restart at their reset values, so the mesh links, cache models and LLC
+bank must be reset together with the slice, and caches drop their contents. APB
+accesses work from the first cycle after reset.
+
+Performance
+-----------
+
+================================ ======================================================
+Item                             Value
+================================ ======================================================
+Lookup                           5 cycles
+Request to first outbound flit   at most 8 cycles from the cycle request in accepts a
+                                 one-flit request to the cycle its first message is
+                                 valid on a free port
+Throughput                       one request per cycle for conflict-free traffic while
+                                 the average tracker occupancy is under 64 cycles, 64
+                                 divided by the occupancy above that
+Storm                            every accepted request completes within 4,000 cycles
+                                 when acknowledgements return within 200
+================================ ======================================================

@@ -1,0 +1,154 @@
+Brazos-DIR microarchitecture
+============================
+
+The slice is built from seven units that talk through the interfaces in
+``rtl/if``. ``bzd_top`` has the flat ports of the interface specification and
+only wiring. Sizes, opcodes, flit fields, entry formats and the address-map
+functions live in ``bzd_pkg``.
+
+.. code-block:: text
+
+                request in           response in
+                    |                     |
+               +----v---------------------v----+
+               |          bzd_ingress          |--- Error ---------------+
+               +----+--------------+-----------+                         |
+                    | requests     | acks, data                          |
+               +----v--------+  +--v-----------+  follow-ups   +---------v------+
+               | bzd_lookup  |<>| bzd_tracker  |-------------->|  bzd_protocol  |--> snoop out
+               |  S1 .. S5   |  | 64 trackers  |               | decision table |--> response out
+               +-+-----+---+-+  | retry queue  |               | egress queues  |<-> LLC port
+                 |     |   |    +--------------+               +--^-------^-----+
+     +-----------v-+ +-v---v-------+   S5 decisions -------------+       |
+     | bzd_dirarray| |  bzd_evict  |---- paced BackInv ------------------+
+     | 16 ways     | | victim/fold |
+     +-------------+ +-------------+          bzd_csr: APB, mode, counters, log
+
+Unit ports
+----------
+
+Every unit has ``clk`` and ``rst_n``. The remaining ports are listed below,
+in the order used by ``bzd_top``.
+
+============= ======================================================================
+Unit          Ports
+============= ======================================================================
+bzd_ingress   home_id, req_in_valid/ready/head/tail/flit, rsp_in_valid/ready/head/
+              tail/flit, ctl (bzd_ctl_if.user), req (bzd_req_if.ingress),
+              ack (bzd_ack_if.ingress), buf_if (bzd_buf_if.ingress),
+              err (bzd_msg_if.source), ev (bzd_event_if.source)
+bzd_dirarray  ctl (bzd_ctl_if.array), arr (bzd_array_if.array),
+              ev (bzd_event_if.source)
+bzd_lookup    home_id, ctl (bzd_ctl_if.user), req (bzd_req_if.lookup),
+              arr (bzd_array_if.lookup), srch (bzd_search_if.lookup),
+              vic (bzd_victim_if.lookup), dec (bzd_decide_if.lookup),
+              egr (bzd_egress_if.lookup), ev (bzd_event_if.source)
+bzd_tracker   ctl (bzd_ctl_if.tracker), srch (bzd_search_if.tracker),
+              ack (bzd_ack_if.tracker), fol (bzd_follow_if.tracker),
+              ev (bzd_event_if.source)
+bzd_protocol  parameters SNP_CREDITS, RSP_CREDITS; home_id, dec
+              (bzd_decide_if.protocol), egr (bzd_egress_if.protocol),
+              fol (bzd_follow_if.protocol), pace (bzd_msg_if.sink),
+              err (bzd_msg_if.sink), buf_if (bzd_buf_if.protocol),
+              snp_out_valid/head/tail/flit/credit, rsp_out_valid/head/tail/flit/
+              credit, llc_req_valid/ready/op/addr/core/txn/grant/tracker/gen/data,
+              llc_rsp_valid/ready/op/addr, ev (bzd_event_if.source)
+bzd_evict     home_id, ctl (bzd_ctl_if.user), vic (bzd_victim_if.evict),
+              pace (bzd_msg_if.source), ev (bzd_event_if.source)
+bzd_csr       apb (bzd_apb_if.completer), ctl (bzd_ctl_if.csr), ev_ingress,
+              ev_array, ev_lookup, ev_tracker, ev_protocol, ev_evict
+              (bzd_event_if.csr), irq
+============= ======================================================================
+
+A unit drives every output of its modport, with zero where it has nothing to
+say (for example ``ev`` fields it never counts).
+
+Pipeline timing
+---------------
+
+A lookup issued in cycle ``t`` is in S1 in ``t``, S2 in ``t+1``, S3 in ``t+2``,
+S4 in ``t+3`` and S5 in ``t+4``. Every interface below states the stage in which
+its signals are valid.
+
+================== ======= =============================================================
+Interface          Stage   Contract
+================== ======= =============================================================
+req                S1      The lookup raises ``ready`` in the cycle it issues the request.
+arr.rd_*           S1      Set, compare key and requester of the lookup being issued.
+arr.s3_*           S3      Per-way entries after correction and after patching with every
+                           write record captured up to the end of the S2 cycle, plus the
+                           per-way compare results for the key given at S1: ``blk_hit``
+                           (block format, full tag equal), ``reg_match`` (region format,
+                           upper field equal), ``reg_bit`` (reg_match and the presence
+                           bit of the block set), ``reg_own`` (reg_match and owner equal
+                           to the requester). ``s3_plru`` is the set's pseudo-LRU state.
+arr.wr_*           S5      The decision's write record (set, ways, full new entries),
+                           captured at the end of the cycle. ``plru_wr_*`` likewise.
+arr.wb_free        live    Free write-buffer slots per bank.
+srch.srch_*        S1      Block address, set, and the retry entry of a retried lookup.
+srch results       S3      Locks and older retry entries as of the S2 cycle, so including
+                           every allocation and park captured by the end of the S1 cycle.
+srch.free_count,   live    Free trackers and the ids (and next generations) that an
+alloc_tid/gen              allocation in this cycle receives, slot 0 then slot 1.
+srch.alloc_*       S5      Up to two allocations, captured at the end of the cycle. Slot 0
+                           is the request tracker, slot 1 the eviction tracker. Slot 1 is
+                           used only together with slot 0.
+srch.park_*        S5      Park into the retry queue. A retried lookup re-parks into its
+                           own entry (``park_rq_valid``). The tracker unit rechecks the
+                           wait condition at the park and marks the entry ready at once
+                           when the named tracker has retired, changed generation or is
+                           retiring in that cycle, when no tracker of the named set is
+                           active, or when the condition is WAIT_NONE.
+srch.done_*        S5      A retried lookup was decided, its entry is freed.
+srch.rq_*          S1      The oldest ready entry. ``rq_ready`` when S1 issues it.
+vic.pre_*          S3      Fold candidates of each way, from the S3 entries.
+vic.ch_*           S4      Way choice for a decision that needs a new entry.
+vic.bl_*           S5      Eviction payload built from the victim entry. ``bl_commit``
+                           captures a region victim into the BackInv pacer.
+dec                S4      Combinational decision table.
+egr                S5      Messages and LLC command of the decision, captured at the end
+                           of the cycle. Free counts are live.
+================== ======= =============================================================
+
+Hazards
+-------
+
+The five rules of the architecture are implemented as follows.
+
+1. Write-buffer patch. The array keeps, per bank, up to 8 pending write
+   records (one per decision, coalesced per set and way) and a history of the
+   records written to the macros in the last two cycles. At S3 each way is
+   replaced by the youngest record for its set and way in the buffer or the
+   history.
+2. Decision bypass. The lookup keeps the full entries written by the decision
+   in S5 and by the decision that left S5 in the previous cycle. At S4 a lookup
+   to the same set takes those entries for the ways they wrote and recomputes
+   the compare results of those ways. Fold candidates of changed ways are
+   dropped, so such a victim is evicted instead of folded.
+3. Lock broadcast. Every allocation and park at S5 is compared with the
+   lookups in S2 to S4 (block equal, or region equal for region locks and for
+   parks). A match marks the younger lookup as a conflict that waits on the new
+   tracker, or on the same condition as the new park. Way locks of an
+   allocation are ORed into the locked-way mask of younger lookups of the same
+   set, so a way just allocated by an older decision is never chosen as a
+   victim by a younger one.
+4. Victim collision. A lookup whose block or region equals one that an older
+   decision in S5 evicts, folds or demotes waits in the retry queue (on the
+   eviction tracker, or ready at once for a fold).
+5. Issue hold. S1 issues nothing during the reset walk, and nothing when free
+   retry entries (for a new request), free egress decision slots (two snoop
+   slots per lookup) or free write slots of any bank are fewer than the lookups
+   in S2 to S5 plus the one being issued. While the oldest waiting entry waits
+   for free trackers, no new request issues.
+
+Egress order
+------------
+
+Each outbound port has a decision queue filled at S5 and side queues for
+tracker follow-ups, paced BackInvs and ingress Errors, served round-robin. Two
+queues can hold commands for one block only where causality orders them
+already. A follow-up ReadSend for a block is sent after the acknowledgements of
+snoops to cores that received their data through an earlier ReadSend, which
+left the decision queue after every earlier Write of that block. WbData and
+FwdData Writes are sent before the acknowledgement that follows them is passed
+to the tracker, so a tracker never retires with its Write still queued.

@@ -1,0 +1,13 @@
+// Acknowledgements and data messages from response in to the trackers
+
+interface bzd_ack_if;
+  import bzd_pkg::*;
+
+  logic valid;
+  logic ready;
+  bzd_ack_t ack;
+  logic accept;
+
+  modport ingress(output valid, output ack, input ready, input accept);
+  modport tracker(input valid, input ack, output ready, output accept);
+endinterface
