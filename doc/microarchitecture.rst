@@ -152,3 +152,15 @@ snoops to cores that received their data through an earlier ReadSend, which
 left the decision queue after every earlier Write of that block. WbData and
 FwdData Writes are sent before the acknowledgement that follows them is passed
 to the tracker, so a tracker never retires with its Write still queued.
+
+Decision trace
+--------------
+
+``bzd_lookup`` drives an internal signal ``trace`` of type ``bzd_trace_t`` for
+testbench monitors, bound to the module. In every cycle with ``trace.valid`` a
+lookup is in S5 and the fields describe its outcome: whether it parked, whether
+it came from the retry queue, the request, its set and classification, a stale
+or demotion outcome, and the entry it evicted or folded (``victim_addr`` is the
+block, or the first block of a region victim, ``victim_mask`` the present
+blocks of a region victim within its 16-block group, ``victim_owner`` the owner
+of an EM block or region victim). The trace does not feed the design.

@@ -370,6 +370,24 @@ package bzd_pkg;
     logic [BADDR_W-1:0] addr;
   } bzd_elog_t;
 
+  // Decision trace at S5, sampled by testbench monitors bound to bzd_lookup
+  typedef struct packed {
+    logic valid;
+    logic parked;
+    logic retried;
+    bzd_req_t req;
+    logic [SET_W-1:0] set;
+    logic [1:0] hit;
+    logic stale;
+    logic demotion;
+    logic evict;
+    logic fold;
+    logic victim_region;
+    logic [BADDR_W-1:0] victim_addr;
+    logic [CORE_W-1:0] victim_owner;
+    logic [GROUP_BLOCKS-1:0] victim_mask;
+  } bzd_trace_t;
+
   // Register offsets
   localparam logic [11:0] REG_ID = 12'h000;
   localparam logic [11:0] REG_PARAMS = 12'h004;
