@@ -414,6 +414,27 @@ message is one whose first flit lacks ``head``, whose flit count does not match
 its opcode, or that starts a new ``head`` before the previous message's
 ``tail``. The flits up to the next ``head`` are dropped.
 
+Uncorrectable errors
+--------------------
+
+Each entry is stored as two copies of its key codeword (valid, format and tag)
+and one body codeword (state and sharers, or owner and presence), each with
+SECDED. A single-bit error in any word is corrected and the corrected entry is
+written back. When one key copy is uncorrectable, the other copy is used and the
+error counts as corrected.
+
+When the body is uncorrectable, the tracking of that entry is unknown. The way
+is invalidated and a recovery tracker locks the block, or the whole region for a
+region entry, at once. It sends its BackInvs only after every older tracker on a
+block of that region has retired, so no recovery BackInv can overtake a grant
+in flight. It then sends one BackInv to every core with the block, or every
+block of the region, in the mask. Each core writes back its dirty blocks of the
+mask and answers with one InvAck. The lock is released after the 128th InvAck.
+
+When both key copies are uncorrectable, the address of the entry is lost. The
+way is invalidated and the error is logged as uncontained (type 12), since no
+core can be told.
+
 Registers
 ---------
 
