@@ -412,7 +412,7 @@ package bzd_pkg;
   // Message class of an opcode
   function automatic logic [2:0] bzd_class(input logic [4:0] opcode);
     logic [2:0] cls;
-    unique case (opcode)
+    case (opcode)
       OP_GETS, OP_GETM, OP_UPGRADE, OP_PUTS, OP_PUTE, OP_PUTM: cls = CLASS_REQUEST;
       OP_INV, OP_FWDGETS, OP_FWDGETM, OP_BACKINV: cls = CLASS_SNOOP;
       OP_INVACK, OP_FWDACK, OP_FWDDATA, OP_WBDATA, OP_COMPACK: cls = CLASS_RSP_IN;
@@ -426,7 +426,7 @@ package bzd_pkg;
   // Number of flits of a message
   function automatic logic [2:0] bzd_flits(input logic [4:0] opcode);
     logic [2:0] n;
-    unique case (opcode)
+    case (opcode)
       OP_PUTM, OP_FWDDATA, OP_WBDATA, OP_DATA: n = 3'd5;
       default: n = 3'd1;
     endcase

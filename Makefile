@@ -1,0 +1,203 @@
+# Brazos-DIR build, lint and test
+
+SHELL := /bin/bash
+.DEFAULT_GOAL := help
+
+BUILD := build
+JOBS ?= $(shell nproc)
+BUILD_JOBS ?= 2
+
+TOP := bzd_top
+RTL_LIST := rtl/bzd.f
+SIM_LIST := rtl/bzd_sim.f
+CHK_LIST := rtl/bzd_chk.f
+SDC := syn/bzd.sdc
+
+include tools/tools.mk
+
+VERILATOR ?= verilator
+SLANG ?= slang
+RUMUR ?= rumur
+
+list_flags = $(foreach list,$(1),-f $(list))
+
+# Lint commands and their waivers
+VERILATOR_LINT = $(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt
+SLANG_LINT = $(SLANG) -q -Wextra -Werror -f rtl/lint/slang.f
+
+# Library sources in compile order
+LIB_PACKAGES := rtl/lib/bzd_secded_pkg.sv
+LIB_CHECKERS := $(sort $(wildcard rtl/lib/*_chk.sv))
+LIB_MODULES := $(filter-out $(LIB_PACKAGES) $(LIB_CHECKERS),$(sort $(wildcard rtl/lib/*.sv)))
+LIB_MODELS := $(sort $(wildcard rtl/sim/*.sv))
+LIB_SOURCES := $(LIB_PACKAGES) $(LIB_MODULES)
+
+# Library builds checked on their own: the module, then its parameters, split by slashes
+LIB_BUILDS := \
+  bzd_fifo/WIDTH=8/DEPTH=4 \
+  bzd_fifo/WIDTH=33/DEPTH=5 \
+  bzd_fifo/WIDTH=1/DEPTH=1 \
+  bzd_arb_rr/N=4 \
+  bzd_arb_rr/N=64 \
+  bzd_secded_enc/DATA_W=27 \
+  bzd_secded_enc/DATA_W=129 \
+  bzd_secded_syn/DATA_W=27 \
+  bzd_secded_syn/DATA_W=129 \
+  bzd_secded_fix/DATA_W=27 \
+  bzd_secded_fix/DATA_W=129 \
+  bzd_ram_sp/WORDS=64/WIDTH=32 \
+  bzd_ram_sp/WORDS=256/WIDTH=206 \
+  bzd_ram_sp/WORDS=1024/WIDTH=300 \
+  bzd_ram_1r1w/WORDS=64/WIDTH=32 \
+  bzd_ram_1r1w/WORDS=1024/WIDTH=15 \
+  bzd_ram_1r1w/WORDS=256/WIDTH=100
+
+# Expand one library build into its top and parameter words for the shell loops below
+split_build = top=$${build%%/*}; params=$${build\#*/}; params=$${params//\// }
+
+help:
+	@echo "Targets:"
+	@echo "  ci           lint, elab and test, as CI runs them"
+	@echo "  lint         Verilator -Wall and slang on the design, its checkers and the library"
+	@echo "  elab         synthesis lint of the design and the library"
+	@echo "  test         every unit and top-level test under the simulator and Verilator"
+	@echo "  test-NAME    one test under both"
+	@echo "  list-tests   the names of all tests"
+	@echo "  model        Murphi protocol models (outside CI)"
+	@echo "  synth        synthesis of $(TOP) at the slow corner"
+	@echo "  clean        remove $(BUILD)/"
+	@echo "Variables: JOBS=$(JOBS) BUILD_JOBS=$(BUILD_JOBS) SEEDS (overrides every test's seeds)"
+
+# Run all three CI steps and report the tests last
+ci:
+	@status=0; \
+	$(MAKE) --no-print-directory -k lint elab || status=1; \
+	$(MAKE) --no-print-directory test || status=1; \
+	exit $$status
+
+# Lint
+
+lint: lint-lib lint-design
+
+lint-lib:
+	@set -e; for build in $(LIB_BUILDS); do \
+	  $(split_build); \
+	  echo "LINT $$build"; \
+	  $(VERILATOR_LINT) --quiet --top-module $$top $$(printf -- '-G%s ' $$params) \
+	    $(LIB_SOURCES) $(LIB_MODELS) $(LIB_CHECKERS); \
+	  $(SLANG_LINT) --top $$top $$(printf -- '-G %s ' $$params) \
+	    $(LIB_SOURCES) $(LIB_MODELS) $(LIB_CHECKERS); \
+	done
+
+lint-design: require-rtl-list
+	@echo "LINT $(TOP) design"
+	@$(VERILATOR_LINT) --quiet --top-module $(TOP) $(call list_flags,$(wildcard $(SIM_LIST)) $(RTL_LIST))
+	@$(SLANG_LINT) --top $(TOP) $(call list_flags,$(wildcard $(SIM_LIST)) $(RTL_LIST))
+	@echo "LINT $(TOP) design with checkers"
+	@$(VERILATOR_LINT) --quiet --top-module $(TOP) \
+	  $(call list_flags,$(wildcard $(SIM_LIST)) $(RTL_LIST) $(wildcard $(CHK_LIST)))
+	@$(SLANG_LINT) --top $(TOP) $(call list_flags,$(wildcard $(SIM_LIST)) $(RTL_LIST) $(wildcard $(CHK_LIST)))
+
+require-rtl-list:
+	@test -f $(RTL_LIST) || { echo "$(RTL_LIST) is missing, so the design cannot be checked"; exit 1; }
+
+# Synthesis lint
+
+elab: elab-lib elab-design
+
+elab-lib:
+	@set -e; for build in $(LIB_BUILDS); do \
+	  $(split_build); \
+	  echo "ELAB $$build"; \
+	  $(call synth_lint,$$top,$$(printf -- '-G %s ' $$params) $(LIB_SOURCES)); \
+	done
+
+elab-design: require-rtl-list
+	@echo "ELAB $(TOP)"
+	@$(call synth_lint,$(TOP),-f $(RTL_LIST))
+
+# Tests. Each dv/*/tests.mk and dv/unit/*/tests.mk adds its tests to TESTS.
+
+TESTS :=
+include $(sort $(wildcard dv/*/tests.mk dv/unit/*/tests.mk))
+
+TEST_DIR := $(BUILD)/test
+TEST_RESULTS := $(foreach test,$(TESTS),$(TEST_DIR)/$(test)/sim/results $(TEST_DIR)/$(test)/verilator/results)
+test_seeds = $(or $(SEEDS),$($(1)_SEEDS),1)
+
+VERILATOR_TEST_FLAGS := --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+  -j $(BUILD_JOBS)
+VERILATOR_RUN_FLAGS := +verilator+rand+reset+2
+
+test:
+	@rm -f $(TEST_RESULTS)
+	@echo "Running $(words $(TESTS)) tests under $(SIM_NAME) and Verilator"
+	@$(MAKE) --no-print-directory -k $(TEST_RESULTS) || true
+	@dv/scripts/test_summary $(TEST_RESULTS)
+
+test-%: FORCE
+	@$(MAKE) --no-print-directory $(TEST_DIR)/$*/sim/results $(TEST_DIR)/$*/verilator/results
+	@dv/scripts/test_summary $(TEST_DIR)/$*/sim/results $(TEST_DIR)/$*/verilator/results
+
+list-tests:
+	@printf '%s\n' $(TESTS)
+
+# A test with C++ files is a harness around a Verilated top, else an SV testbench
+$(TEST_DIR)/%/sim/results: FORCE
+	@dv/scripts/run_test $* $(SIM_NAME) $(@D) "$(call test_seeds,$*)" \
+	  "$(if $($*_CPP),$(call sim_cpp_build,$($*_TOP),$($*_FLAGS) $($*_SOURCES) $(abspath $($*_CPP)),$(@D)/obj))" \
+	  "$(if $($*_CPP),$(@D)/obj/sim $(VERILATOR_RUN_FLAGS) +verilator+seed+{seed} $($*_ARGS),$(call sim_sv_run,$($*_TOP),$($*_FLAGS) $($*_SOURCES) $($*_ARGS),{seed}))"
+
+$(TEST_DIR)/%/verilator/results: FORCE
+	@dv/scripts/run_test $* verilator $(@D) "$(call test_seeds,$*)" \
+	  "$(VERILATOR) $(if $($*_CPP),--cc --exe --build $(abspath $($*_CPP)),--binary --timing) $(VERILATOR_TEST_FLAGS) --top-module $($*_TOP) --Mdir $(@D)/obj -o sim $($*_FLAGS) $($*_SOURCES)" \
+	  "$(@D)/obj/sim $(VERILATOR_RUN_FLAGS) +verilator+seed+{seed} $($*_ARGS)"
+
+# Protocol models, outside CI. A model that runs past the time limit fails.
+
+MURPHI_MODELS := $(sort $(wildcard dv/formal/murphi/*.m))
+MODEL_DIR := $(BUILD)/model
+MODEL_TIME_LIMIT := 300
+
+model:
+	@command -v $(RUMUR) > /dev/null || { echo "model: rumur is not installed (apt-get install rumur)"; exit 1; }
+	@test -n "$(MURPHI_MODELS)" || { echo "model: no Murphi models in dv/formal/murphi"; exit 1; }
+	@mkdir -p $(MODEL_DIR)
+	@status=0; for model in $(MURPHI_MODELS); do \
+	  name=$$(basename $$model .m); \
+	  echo "MODEL $$name"; \
+	  if ! { $(RUMUR) --output $(MODEL_DIR)/$$name.c $$model && \
+	         $(CC) -std=c11 -O2 -mcx16 -o $(MODEL_DIR)/$$name $(MODEL_DIR)/$$name.c -lpthread; }; then \
+	    echo "FAIL $$name does not build"; status=1; continue; \
+	  fi; \
+	  timeout $(MODEL_TIME_LIMIT) $(MODEL_DIR)/$$name > $(MODEL_DIR)/$$name.log 2>&1; \
+	  result=$$?; \
+	  if [[ $$result -eq 0 ]]; then \
+	    echo "PASS $$name: $$(grep -A2 'State Space Explored' $(MODEL_DIR)/$$name.log | tail -n 1 | xargs)"; \
+	  elif [[ $$result -eq 124 ]]; then \
+	    echo "FAIL $$name ran past $(MODEL_TIME_LIMIT) s, see $(MODEL_DIR)/$$name.log"; status=1; \
+	  else \
+	    echo "FAIL $$name, see $(MODEL_DIR)/$$name.log"; status=1; \
+	  fi; \
+	done; exit $$status
+
+# Synthesis of the full design
+
+SYNTH_DIR := $(BUILD)/synth
+
+synth:
+	@missing=""; for input in $(RTL_LIST) $(SDC) $(SYNTH_INPUTS); do \
+	  test -f $$input || missing="$$missing $$input"; \
+	done; \
+	if [[ -n $$missing ]]; then echo "synth: missing inputs:$$missing"; exit 1; fi
+	@mkdir -p $(SYNTH_DIR)
+	@set -o pipefail; $(call synth_run,$(TOP),$(SDC),$(SYNTH_DIR)/$(TOP).v,-f $(RTL_LIST)) 2>&1 | \
+	  tee $(SYNTH_DIR)/synth.log
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:
+
+.PHONY: help ci lint lint-lib lint-design require-rtl-list elab elab-lib elab-design test list-tests \
+  model synth clean FORCE
