@@ -12,3 +12,8 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/bzd_pkg.sv"
 
 // Package functions take whole address, set or entry fields and each reads only its part.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/bzd_pkg.sv" -match "*function variable*"
+
+// Registers are written as whole words and the slice has no secure or privileged space,
+// so the APB byte strobes and protection bits are carried by the port but not decoded.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bzd_apb_if.sv" -match "*'pstrb'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bzd_apb_if.sv" -match "*'pprot'*"

@@ -73,14 +73,14 @@ module bzd_top
 
   // Unit boundaries
   bzd_ctl_if ctl ();
-  bzd_req_if req ();
+  bzd_req_if req_bus ();
   bzd_array_if arr ();
   bzd_search_if srch ();
   bzd_victim_if vic ();
-  bzd_decide_if dec ();
+  bzd_decide_if dec_bus ();
   bzd_egress_if egr ();
   bzd_follow_if fol ();
-  bzd_ack_if ack ();
+  bzd_ack_if ack_bus ();
   bzd_buf_if buf_if ();
   bzd_msg_if pace ();
   bzd_msg_if err ();
@@ -119,8 +119,8 @@ module bzd_top
       .rsp_in_tail(rsp_in_tail),
       .rsp_in_flit(rsp_in_flit),
       .ctl(ctl),
-      .req(req),
-      .ack(ack),
+      .req(req_bus),
+      .ack(ack_bus),
       .buf_if(buf_if),
       .err(err),
       .ev(ev_ingress)
@@ -139,11 +139,11 @@ module bzd_top
       .rst_n(rst_n),
       .home_id(home_id),
       .ctl(ctl),
-      .req(req),
+      .req(req_bus),
       .arr(arr),
       .srch(srch),
       .vic(vic),
-      .dec(dec),
+      .dec(dec_bus),
       .egr(egr),
       .ev(ev_lookup)
   );
@@ -153,7 +153,7 @@ module bzd_top
       .rst_n(rst_n),
       .ctl(ctl),
       .srch(srch),
-      .ack(ack),
+      .ack(ack_bus),
       .fol(fol),
       .ev(ev_tracker)
   );
@@ -165,7 +165,7 @@ module bzd_top
       .clk(clk),
       .rst_n(rst_n),
       .home_id(home_id),
-      .dec(dec),
+      .dec(dec_bus),
       .egr(egr),
       .fol(fol),
       .pace(pace),
