@@ -412,7 +412,18 @@ requester for a CompAck not yet received. Anything else is rejected.
 A message with a source id above 127 is dropped on either input. A malformed
 message is one whose first flit lacks ``head``, whose flit count does not match
 its opcode, or that starts a new ``head`` before the previous message's
-``tail``. The flits up to the next ``head`` are dropped.
+``tail``. A flit without ``head`` where a header is expected is read as the
+header of a malformed message, so its ``src`` receives the Error on request in.
+After a malformed message every flit up to the next ``head`` is dropped, tails
+included. The checks of a PutM that depend on its length come first, so a PutM
+for another home receives its Error after its tail. On response in, malformed
+messages are dropped and logged (type 4).
+
+``req_in_ready`` is low for a PutM header while all eight request buffers are in
+use, and ``rsp_in_ready`` is low for a FwdData or WbData header while all eight
+response buffers are in use. A header that arrives inside an unfinished
+message is refused for one cycle, in which the unfinished message is reported
+malformed, and is accepted in the next.
 
 Uncorrectable errors
 --------------------
@@ -476,7 +487,10 @@ Offset Name          Access Fields
 
 Counters are 32 bits, wrap, reset to 0, and are cleared by any write. The error
 log keeps the first error after it was cleared with its type, source and
-address. Later errors increment ERR_COUNT and set the overflow bit. ``irq`` is
+address. Every logged error, the first included, increments ERR_COUNT, and
+every error after the first sets the overflow bit. A refused MODE write is
+logged with source 0 and address 0. Writes to read-only registers are ignored
+without an error, and ``pstrb`` and ``pprot`` are not decoded. ``irq`` is
 high while any bit of IRQ_STATUS is set whose IRQ_EN bit is set. Stale events
 are logged like errors, but their class is disabled for the interrupt at reset.
 
