@@ -1,0 +1,106 @@
+Eviction
+========
+
+``bzd_evict`` serves three stages of the lookup and paces the BackInvs of
+region victims. Its S3, S4 and S5 logic is combinational. The pacer is the
+only state in the unit.
+
+Fold candidates (S3)
+--------------------
+
+For every way that holds a valid block entry in EM, the unit looks for a valid
+region entry in the same set whose owner is the block's owner and whose tag
+bits above the region size match the block's. ``pre_fold_ok`` marks such ways
+and ``pre_fold_way`` names the lowest matching region way. Both are zero when
+lazy merge is off or the region size is 1.
+
+Way choice (S4)
+---------------
+
+When the decision needs a new entry (``ch_need``), the first invalid way wins
+and nothing is evicted. With every way valid, the victim is the pseudo-LRU way
+among the ways that are neither locked nor touched by the decision. The tree
+has 15 nodes, node ``n`` has children ``2n+1`` and ``2n+2``, and a node bit of
+0 points left. At each node the walk follows the bit unless that side holds no
+eligible way, in which case it takes the other side.
+
+=================== ============================================================
+Output              Meaning
+=================== ============================================================
+``ch_found``        a way was found (invalid, or an eligible victim)
+``ch_way``          that way
+``ch_evict``        the way is valid, so its entry is evicted
+``ch_fold``         the victim folds into ``ch_fold_way_out``
+=================== ============================================================
+
+The victim folds when its ``ch_fold_ok`` bit is set and its target way is
+neither locked nor touched. Otherwise it is evicted. Each way's fold
+permission is computed beside the tree walk and the victim only selects it, to
+keep the S4 loop short.
+
+Eviction build (S5)
+-------------------
+
+The unit rebuilds the victim's address from its tag, its set and ``home_id``
+under the current mode, and it drives the eviction tracker and the S5 snoop.
+
+================ ================== ================================ ==================
+Victim           Tracker kind       Awaited                          Snoop at S5
+================ ================== ================================ ==================
+block in S       block eviction     one InvAck per sharer            Inv to every
+                                                                     sharer
+block in EM      block eviction     one InvAck from the owner        BackInv to the
+                                                                     owner, the
+                                                                     block's bit in
+                                                                     the mask
+region           region eviction,   one InvAck per present block,    none, the pacer
+                 whole region       from the owner                   sends them
+                 locked
+================ ================== ================================ ==================
+
+A region tracker's address is the region's first block, and its pending blocks
+are the presence bits placed at the region's offset in its 16-block group. The
+snoop and ``bl_addr`` name the block, or the first block of a region. Every
+snoop of an eviction has ``dir_inv`` set. The unit counts no events itself,
+because the snoop port counts the invalidations as it sends them.
+
+BackInv pacer
+-------------
+
+When ``bl_commit`` is high for a region victim, the pacer stores its tracker
+id, generation, owner, first block and pending blocks in the entry of that
+tracker. Each cycle it picks one entry round-robin among those whose interval
+has run out and that still have blocks to send, and offers a BackInv to the
+owner for the lowest remaining block, with that one bit in the mask and the
+region's first block as the address. One offer is held in a register until the
+snoop port takes it.
+
+With the port free, the first BackInv of a victim is on snoop out two cycles
+after the commit, and the next ones follow every N cycles, where N is the PACE
+register (0 acts as 1). Several victims share the pacer, and each keeps its own
+interval. A stall at the port delays a victim's next BackInv but never brings
+two closer than N cycles. Reset clears every entry.
+
+Checker
+-------
+
+``bzd_evict_chk`` is bound to ``bzd_evict`` and asserts the following.
+
+================== ============================================================
+Assertion group    Property
+================== ============================================================
+fold candidates    every candidate is a valid EM block with a valid region entry
+                   of the same owner and region, and only with lazy merge on
+                   and a region size above 1
+way choice         a way is found only when needed, an invalid way is the
+                   first one, a victim is eligible and follows the tree, and
+                   nothing is found only when no way is free or eligible
+fold               only into an unlocked, untouched target other than the
+                   victim, and always when that is allowed
+eviction tracker   kind, lock grain, pending targets and count match the
+                   victim, and a region victim sends no snoop at S5
+pacer              every BackInv has one mask bit inside the captured blocks,
+                   no block is sent twice, the owner, generation and address
+                   are the captured ones, the interval holds, and an entry is
+                   free when a region victim is committed into it
+================== ============================================================
