@@ -442,6 +442,12 @@ in flight. It then sends one BackInv to every core with the block, or every
 block of the region, in the mask. Each core writes back its dirty blocks of the
 mask and answers with one InvAck. The lock is released after the 128th InvAck.
 
+An uncorrectable body in an invalid entry loses nothing and counts as
+corrected. Errors are counted by the lookups that see them, so a lookup of the
+same set issued within two cycles after one that saw an error, before the
+corrected entry is written back, counts it again. ECC log records carry source
+0xFF.
+
 When both key copies are uncorrectable, the address of the entry is lost. The
 way is invalidated and the error is logged as uncontained (type 12), since no
 core can be told.

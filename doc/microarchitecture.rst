@@ -116,10 +116,11 @@ Hazards
 The five rules of the architecture are implemented as follows.
 
 1. Write-buffer patch. The array keeps, per bank, up to 8 pending write
-   records (one per decision, coalesced per set and way) and a history of the
-   records written to the macros in the last two cycles. At S3 each way is
-   replaced by the youngest record for its set and way in the buffer or the
-   history.
+   records (one per decision, merged per set) and the record of the looked-up
+   set that drained into the macros during the lookup's S2 cycle. At S3 each
+   way is replaced by the youngest of these records that wrote it. Records that
+   drained earlier are already in the word that S1 read, because a read blocks
+   its bank's drain in the same cycle.
 2. Decision bypass. The lookup keeps the full entries written by the decision
    in S5 and by the decision that left S5 in the previous cycle. At S4 a lookup
    to the same set takes those entries for the ways they wrote and recomputes

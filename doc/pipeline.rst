@@ -1,0 +1,151 @@
+Lookup pipeline
+===============
+
+``bzd_lookup`` decides one request per cycle in five stages and never stalls
+once a lookup has issued. A lookup reads its set at S1 and writes it after S5,
+so up to four older decisions to the same set can still be on their way to the
+array while it runs. The bypasses and holds below close that gap. They are the
+scheme of the Hazards section of the microarchitecture notes, and this page
+describes how it is built.
+
+Stages
+------
+
+============ =================================== ==========================================
+Stage        File                                Work
+============ =================================== ==========================================
+S1 issue     ``bzd_lookup_issue.sv``             retry entry or new request, issue hold,
+                                                 address map, array read, tracker search
+S2 read      ``bzd_lookup_s3.sv``                lock and park capture
+S3 compare   ``bzd_lookup_s3.sv``                patch with the decision in S5, owner of
+                                                 each way, lock and park capture, search
+                                                 result, fold candidates
+S4 decide    ``bzd_lookup_bypass.sv``,           patch with the decision in S5, classify,
+             ``bzd_lookup_decide.sv``            decision table, conflict check, way
+                                                 choice, new entries
+S5 commit    ``bzd_lookup_commit.sv``            write record, pseudo-LRU, tracker
+                                                 allocation, park, messages, events, trace
+============ =================================== ==========================================
+
+The decision table is ``bzd_proto_decide`` in ``rtl/protocol``. It is
+combinational, is instantiated in ``bzd_protocol`` and is reached at S4 through
+``bzd_decide_if``. Its rows are the Requests table of the interface
+specification.
+
+Issue
+-----
+
+S1 takes the oldest ready retry entry if there is one, else a new request. With
+``n`` lookups in S2 to S5, S1 issues nothing while the array runs its reset walk,
+or when any of these is true:
+
+* fewer than ``2(n+1)`` free snoop slots in the egress decision queue,
+* fewer than ``n+1`` free response or LLC slots,
+* fewer than ``n+1`` free write-buffer slots in any bank.
+
+A new request also needs more free retry entries than there are new requests
+in S2 to S5, and it waits while the tracker unit asserts ``rq_hold_new``. A
+retried lookup never needs a new entry, because it parks again into its own.
+
+Bypass
+------
+
+A lookup in S3 sees the array as it was after every record captured up to the
+end of its S2 cycle. Two decisions are missing. Both are taken from S5, where
+each decision keeps its write record as registers:
+
+* At S3 the lookup takes the full entries that the decision now in S5 writes to
+  its set, and compares them against its own key. This covers the decision that
+  leaves S5 a cycle before the lookup reaches S4.
+* At S4 it takes the entries of the next decision in S5 in the same way. To
+  keep the S4 loop short, the compare results at S4 come from the decision's
+  three changed slots (the new entry, the updated hit entry and the extended
+  region entry) instead of from all 16 ways.
+
+A fold target keeps its compare results at S4. A lookup on the folded block
+parks on the fold collision described below, and any other block of the region
+compares the same either way. The pseudo-LRU state is bypassed the same way as
+the entries.
+
+Locks and parks
+---------------
+
+Every tracker allocation and park at S5 is compared with the lookups in S2, S3
+and S4, in tag and set terms.
+
+================================== ============== ==============================
+Made at S5                         Match          Wait condition of the younger
+================================== ============== ==============================
+request tracker (slot 0)           same block     that tracker and generation
+eviction tracker (slot 1)          same block, or that tracker and generation
+                                   same region
+                                   for a region
+                                   victim
+park                               same region    the same condition
+fold (S4 only)                     same block     ``WAIT_NONE``
+================================== ============== ==============================
+
+S2 and S3 keep the first match in a sticky flag, together with the way locks of
+allocations to the same set. A park holds back only new requests. A retried
+lookup is older than any request that parks ahead of it, and its own search
+already reports older retry entries.
+
+At S4 a lookup parks on the first of: a block lock, a region lock or an older
+retry entry from the search, a captured match, a match with the decision in S5,
+no way for a new entry (``WAIT_SET``), and too few trackers (``WAIT_FREE``).
+
+Way choice
+----------
+
+A decision that needs a new entry takes, in this order, the hit region entry
+that it empties, the first invalid way, or the victim chosen by ``bzd_evict``.
+For the victim choice the lookup marks as locked the ways of the search, of the
+captured allocations, of the allocation in S5 and of uncorrectable errors. It
+marks as touched the hit way and every way that the decision in S5 writes to the
+set, which covers every way the lookup itself writes. A fold candidate is
+dropped when the victim, or its target, was changed by one of the two bypassed
+decisions, or when the target is touched, locked or in error.
+
+A decision needs one tracker for a GetS, GetM or Upgrade and one more for an
+eviction that is not a fold. It parks with ``WAIT_FREE`` when ``free_count``,
+less the allocations of the decision in S5, is below that.
+
+Commit
+------
+
+S5 drives the registered decision. The write record holds the changed ways and
+every way corrected at S3, so that a corrected word is written back even when
+the lookup parks. Region entries are written with the region block index of the
+tag cleared, and invalidated entries are written as all zeros. The tracker
+count of pending snoops is computed here from the registered targets, which
+keeps the population count out of S4.
+
+The internal signal ``trace`` describes the lookup in S5 for testbench
+monitors. ``victim_addr`` is rebuilt from the victim entry, and the bound
+checker compares it with the address that ``bzd_evict`` builds.
+
+Checker
+-------
+
+``bzd_lookup_chk.sv`` is bound to ``bzd_lookup``. It rebuilds the number of
+lookups in flight from the issue handshakes alone and asserts the following:
+
+* no lookup issues while the hold applies,
+* at S4 at most one entry tracks the block, a block tracked by a block entry
+  never has a region bit, and an owner has at most one region entry for the
+  region,
+* the trace follows the issued request by four cycles and agrees with the
+  parks, allocations, messages and events of S5,
+* the messages and write records pushed at S5 never exceed the free counts
+  sampled at issue, less the pushes of the older lookups.
+
+Limits
+------
+
+An uncorrectable error on a way makes that way locked and never a match.
+Recovery (invalidation of the way and the recovery BackInv) is not built. A
+block that such a way tracks is therefore seen as untracked until then.
+
+The pipeline assumes that the retry-queue search of a retried lookup reports
+every older entry for the block or region, including entries that are in the
+pipeline at the time.
