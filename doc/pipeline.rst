@@ -30,7 +30,15 @@ S5 commit    ``bzd_lookup_commit.sv``            write record, pseudo-LRU, track
 The decision table is ``bzd_proto_decide`` in ``rtl/protocol``. It is
 combinational, is instantiated in ``bzd_protocol`` and is reached at S4 through
 ``bzd_decide_if``. Its rows are the Requests table of the interface
-specification.
+specification. For a block hit the lookup passes the sharer vector and, for an
+EM entry, the owner, which S3 encodes for every way. For a region hit it passes
+the region owner and a zero sharer vector. Two cases that the specification
+leaves open are decided as follows:
+
+* An Upgrade that is served as GetM is logged as stale type 8, also when the
+  requester is the recorded owner.
+* Every decided request that finds a region bit counts as a region hit, Puts
+  included.
 
 Issue
 -----
@@ -104,7 +112,9 @@ captured allocations, of the allocation in S5 and of uncorrectable errors. It
 marks as touched the hit way and every way that the decision in S5 writes to the
 set, which covers every way the lookup itself writes. A fold candidate is
 dropped when the victim, or its target, was changed by one of the two bypassed
-decisions, or when the target is touched, locked or in error.
+decisions, or when the target is touched, locked or in error. A victim is
+evicted when ``bzd_evict`` reports ``ch_evict`` without ``ch_fold``, and folded
+when it reports ``ch_fold``.
 
 A decision needs one tracker for a GetS, GetM or Upgrade and one more for an
 eviction that is not a fold. It parks with ``WAIT_FREE`` when ``free_count``,
@@ -115,8 +125,8 @@ Commit
 
 S5 drives the registered decision. The write record holds the changed ways and
 every way corrected at S3, so that a corrected word is written back even when
-the lookup parks. Region entries are written with the region block index of the
-tag cleared, and invalidated entries are written as all zeros. The tracker
+the lookup parks. A new region entry is written with the region block index of
+its tag cleared, and an invalidated entry is written as all zeros. The tracker
 count of pending snoops is computed here from the registered targets, which
 keeps the population count out of S4.
 
@@ -143,8 +153,12 @@ Limits
 ------
 
 An uncorrectable error on a way makes that way locked and never a match.
-Recovery (invalidation of the way and the recovery BackInv) is not built. A
-block that such a way tracks is therefore seen as untracked until then.
+Recovery (invalidation of the way and the recovery BackInv) is not built, so a
+block that such a way tracks is seen as untracked and a request for it can
+create a second entry.
+
+Internal operations (flush steps and scrubs) do not issue into S1, because no
+interface carries them to the lookup yet.
 
 The pipeline assumes that the retry-queue search of a retried lookup reports
 every older entry for the block or region, including entries that are in the

@@ -1,0 +1,298 @@
+// Lookup pipeline checker
+
+module bzd_lookup_chk
+  import bzd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic init_busy,
+    input logic req_valid,
+    input logic req_ready,
+    input bzd_req_t req,
+    input logic rq_valid,
+    input logic rq_ready,
+    input bzd_req_t rq_req,
+    input logic [RQ_CNT_W-1:0] rq_free,
+    input logic rq_hold_new,
+    input logic [EGQ_CNT_W-1:0] snp_free,
+    input logic [EGQ_CNT_W-1:0] rsp_free,
+    input logic [EGQ_CNT_W-1:0] llc_free,
+    input logic [NUM_BANKS-1:0][WB_CNT_W-1:0] wb_free,
+    input logic issue,
+    input logic issue_retried,
+    input logic s3_valid,
+    input logic array_s3_valid,
+    input logic s4_valid,
+    input logic [NUM_WAYS-1:0] blk_hit,
+    input logic [NUM_WAYS-1:0] reg_bit,
+    input logic [NUM_WAYS-1:0] reg_own,
+    // The checker reads only some fields of these records
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bzd_decision_t dec,
+    input bzd_trace_t trace,
+    input bzd_trk_alloc_t alloc_request,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [1:0] alloc_valid,
+    input logic [TRK_CNT_W-1:0] free_count,
+    input logic park_valid,
+    input logic park_rq_valid,
+    input logic done_valid,
+    input logic [SNP_SLOTS_PER_LOOKUP-1:0] snp_valid,
+    input logic rsp_valid,
+    input logic llc_valid,
+    input logic drop_valid,
+    input logic wr_valid,
+    input logic [SET_W-1:0] wr_set,
+    input logic plru_wr_valid,
+    input bzd_events_t events,
+    input logic log_valid,
+    input logic [BADDR_W-1:0] victim_addr
+);
+
+  localparam int unsigned IN_FLIGHT = PIPE_STAGES - 1;
+
+  // Shadow of the lookups in S2 to S5, kept from the issue handshakes alone
+  logic [IN_FLIGHT-1:0] flight;
+  logic [IN_FLIGHT-1:0] flight_new;
+  bzd_req_t issued_req[IN_FLIGHT];
+  logic [IN_FLIGHT-1:0] issued_retried;
+  bzd_req_t chosen;
+  int busy;
+  int busy_new;
+
+  assign chosen = (rq_valid && rq_ready) ? rq_req : req;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flight <= '0;
+      flight_new <= '0;
+    end else begin
+      flight <= {flight[IN_FLIGHT-2:0], issue};
+      flight_new <= {flight_new[IN_FLIGHT-2:0], issue && !issue_retried};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    issued_req[0]  <= chosen;
+    issued_retried <= {issued_retried[IN_FLIGHT-2:0], issue_retried};
+    for (int stage = 1; stage < IN_FLIGHT; stage++) begin
+      issued_req[stage] <= issued_req[stage-1];
+    end
+  end
+
+  assign busy = $countones(flight);
+  assign busy_new = $countones(flight_new);
+
+  // Issue handshakes
+  a_issue_is_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue == ((req_valid && req_ready) || (rq_valid && rq_ready)));
+  a_retry_ready_with_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_ready |-> rq_valid);
+  a_retry_before_new :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_valid && req_ready) |-> !rq_valid);
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (req_valid && !req_ready) |=> req_valid && $stable(
+      req
+  ));
+
+  // No lookup issued while held
+  a_no_issue_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !init_busy);
+  a_issue_snoop_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue |-> int'(snp_free) >= SNP_SLOTS_PER_LOOKUP * (busy + 1));
+  a_issue_response_room :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> int'(rsp_free) >= busy + 1);
+  a_issue_llc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> int'(llc_free) >= busy + 1);
+  a_issue_retry_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (issue && !issue_retried) |-> int'(rq_free) >= busy_new + 1 && !rq_hold_new);
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank
+    a_issue_write_room :
+    assert property (@(posedge clk) disable iff (!rst_n) issue |-> int'(wb_free[bank]) >= busy + 1);
+  end
+
+  // Stage alignment with the array
+  a_array_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> array_s3_valid);
+  a_s3_follows_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid == flight[1]);
+
+  // Directory invariants of the set as seen at S4
+  a_one_entry_per_block :
+  assert property (@(posedge clk) disable iff (!rst_n) s4_valid |-> $onehot0(blk_hit | reg_bit));
+  a_region_bit_not_in_block_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) s4_valid |-> !(|blk_hit && |reg_bit));
+  a_one_region_entry_per_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) s4_valid |-> $onehot0(reg_own));
+  a_table_count :
+  assert property (@(posedge clk) disable iff (!rst_n) s4_valid |-> int'(dec.count) == $countones(
+      dec.snoop_targets
+  ));
+
+  // Trace consistency
+  a_trace_timing :
+  assert property (@(posedge clk) disable iff (!rst_n) trace.valid == flight[IN_FLIGHT-1]);
+  a_trace_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trace.valid |-> trace.req == issued_req[IN_FLIGHT-1]
+      && trace.retried == issued_retried[IN_FLIGHT-1]);
+  a_trace_park :
+  assert property (@(posedge clk) disable iff (!rst_n) park_valid == (trace.valid && trace.parked));
+  a_trace_decided :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      events.lookup == 2'(trace.valid && !trace.parked));
+  a_trace_evict :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid[1] == trace.evict);
+  a_trace_fold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trace.fold |-> !trace.evict && trace.valid && !trace.parked);
+  a_trace_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_valid == trace.stale && events.stale == 2'(trace.stale));
+  a_trace_victim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (trace.evict || trace.fold) |-> trace.victim_addr == victim_addr);
+  a_trace_events :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      events.region_hit == 2'(trace.valid && !trace.parked && trace.hit == HIT_REGION)
+      && events.demotion == 2'(trace.demotion) && events.merge == 2'(trace.fold)
+      && events.dir_inv == '0 && events.rejected == '0 && events.corrected == '0
+      && events.uncorrectable == '0);
+  a_trace_no_victim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(trace.evict || trace.fold) |-> !trace.victim_region && trace.victim_addr == '0
+      && trace.victim_owner == '0 && trace.victim_mask == '0);
+  a_trace_region_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trace.victim_mask != '0 |-> trace.victim_region && trace.evict);
+  a_trace_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (trace.valid && wr_valid) |-> trace.set == wr_set);
+  a_parked_silent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!trace.valid || trace.parked) |-> alloc_valid == '0 && snp_valid == '0 && !rsp_valid
+      && !llc_valid && !drop_valid && !done_valid && !plru_wr_valid);
+  a_retry_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid == (trace.valid && !trace.parked && trace.retried)
+      && park_rq_valid == (trace.parked && trace.retried));
+
+  // Tracker allocation
+  a_evict_with_request :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid[1] |-> alloc_valid[0]);
+  a_alloc_within_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(alloc_valid[0]) + int'(alloc_valid[1]) <= int'(free_count));
+  a_alloc_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid[0] |-> alloc_request.kind == TRK_REQ && !alloc_request.region_lock
+      && alloc_request.addr == trace.req.addr && alloc_request.requester == trace.req.src
+      && alloc_request.txn == trace.req.txn && alloc_request.set == trace.set);
+  a_alloc_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid[0] |-> int'(alloc_request.count) == $countones(
+      alloc_request.pending_cores
+  ));
+
+  // Egress pushes never exceed the free counts sampled at issue
+  int snp_pushes;
+  int rsp_pushes;
+  int llc_pushes;
+  int bank_writes [NUM_BANKS];
+  int snp_budget  [IN_FLIGHT];
+  int rsp_budget  [IN_FLIGHT];
+  int llc_budget  [IN_FLIGHT];
+  int write_budget[IN_FLIGHT] [NUM_BANKS];
+
+  always_comb begin
+    snp_pushes = $countones(snp_valid);
+    rsp_pushes = int'(rsp_valid);
+    llc_pushes = int'(llc_valid);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_writes[bank] = int'(wr_valid && bzd_bank(wr_set) == BANK_W'(bank));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    snp_budget[0] <= int'(snp_free) - snp_pushes;
+    rsp_budget[0] <= int'(rsp_free) - rsp_pushes;
+    llc_budget[0] <= int'(llc_free) - llc_pushes;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      write_budget[0][bank] <= int'(wb_free[bank]) - bank_writes[bank];
+    end
+    for (int stage = 1; stage < IN_FLIGHT; stage++) begin
+      snp_budget[stage] <= snp_budget[stage-1] - snp_pushes;
+      rsp_budget[stage] <= rsp_budget[stage-1] - rsp_pushes;
+      llc_budget[stage] <= llc_budget[stage-1] - llc_pushes;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        write_budget[stage][bank] <= write_budget[stage-1][bank] - bank_writes[bank];
+      end
+    end
+  end
+
+  a_snoop_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flight[IN_FLIGHT-1] |-> snp_pushes <= snp_budget[IN_FLIGHT-1]);
+  a_response_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flight[IN_FLIGHT-1] |-> rsp_pushes <= rsp_budget[IN_FLIGHT-1]);
+  a_llc_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flight[IN_FLIGHT-1] |-> llc_pushes <= llc_budget[IN_FLIGHT-1]);
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_write_budget
+    a_write_budget :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        flight[IN_FLIGHT-1] |-> bank_writes[bank] <= write_budget[IN_FLIGHT-1][bank]);
+  end
+
+endmodule
+
+bind bzd_lookup bzd_lookup_chk u_bzd_lookup_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_busy(ctl.init_busy),
+    .req_valid(req.valid),
+    .req_ready(req.ready),
+    .req(req.req),
+    .rq_valid(srch.rq_valid),
+    .rq_ready(srch.rq_ready),
+    .rq_req(srch.rq_req),
+    .rq_free(srch.rq_free),
+    .rq_hold_new(srch.rq_hold_new),
+    .snp_free(egr.snp_free),
+    .rsp_free(egr.rsp_free),
+    .llc_free(egr.llc_free),
+    .wb_free(wb_free),
+    .issue(issue),
+    .issue_retried(issue_key.retried),
+    .s3_valid(s3_valid),
+    .array_s3_valid(arr.s3_valid),
+    .s4_valid(s4.valid),
+    .blk_hit(blk_hit),
+    .reg_bit(reg_bit),
+    .reg_own(reg_own),
+    .dec(dec.dec),
+    .trace(trace),
+    .alloc_valid(alloc_valid),
+    .alloc_request(alloc_data[0]),
+    .free_count(srch.free_count),
+    .park_valid(srch.park_valid),
+    .park_rq_valid(srch.park_rq_valid),
+    .done_valid(srch.done_valid),
+    .snp_valid(snp_valid),
+    .rsp_valid(egr.rsp_valid),
+    .llc_valid(egr.llc_valid),
+    .drop_valid(egr.drop_valid),
+    .wr_valid(arr.wr_valid),
+    .wr_set(arr.wr_set),
+    .plru_wr_valid(arr.plru_wr_valid),
+    .events(ev.ev),
+    .log_valid(ev.log_valid),
+    .victim_addr(vic.bl_addr)
+);
