@@ -391,8 +391,7 @@ Wrong class on request in         ingress     Error (2) to src                  
 Address of another home           ingress     Error (3) to src                     rejected   3
 Malformed message (length, head)  ingress     Error (4) to src, message dropped    rejected   4
 Requester id out of range (>127)  ingress     dropped, nobody can be answered      rejected   5
-Reserved or wrong class on        ingress     dropped                              rejected   1 or 2
-response in
+Bad opcode on response in         ingress     dropped                              rejected   1 or 2
 Acknowledgement not expected      tracker     dropped (data discarded)             rejected   6
 Put that does not match           decision    PutAck, no change                    stale      7
 Upgrade from a non-sharer         decision    served as GetM                       stale      8
@@ -407,7 +406,8 @@ An acknowledgement (InvAck, FwdAck, CompAck) or data message (FwdData, WbData)
 is accepted only when its tracker is active, its generation and address match,
 and its source is awaited: a snooped core that has not yet answered, the
 recorded owner for a region victim with the block's bit still pending, or the
-requester for a CompAck not yet received. Anything else is rejected.
+requester for a CompAck not yet received. Anything else is rejected. An
+Upgrade from the recorded owner is an Upgrade from a non-sharer (type 8).
 
 A message with a source id above 127 is dropped on either input. A malformed
 message is one whose first flit lacks ``head``, whose flit count does not match
@@ -480,7 +480,7 @@ Offset Name          Access Fields
 0x028  ERR_ADDR_HI   RO     [9:0] block address bits 41:32
 0x02C  ERR_COUNT     RO     errors logged since the log was cleared (saturating)
 0x040  CNT_LOOKUP    RW     lookups decided (requests, retries included)
-0x044  CNT_REGION    RW     requests that hit a region bit
+0x044  CNT_REGION    RW     decided requests, Puts included, that hit a region bit
 0x048  CNT_DEMOTE    RW     demotions
 0x04C  CNT_MERGE     RW     folds of a block entry into a region entry
 0x050  CNT_DIRINV    RW     Inv and BackInv messages sent for evictions and recovery

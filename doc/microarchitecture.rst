@@ -102,7 +102,9 @@ srch.park_*        S5      Park into the retry queue. A retried lookup re-parks 
 srch.done_*        S5      A retried lookup was decided, its entry is freed.
 srch.rq_*          S1      The oldest ready entry. ``rq_ready`` when S1 issues it.
 vic.pre_*          S3      Fold candidates of each way, from the S3 entries.
-vic.ch_*           S4      Way choice for a decision that needs a new entry.
+vic.ch_*           S4      Way choice for a decision that needs a new entry. ``ch_evict``
+                           is high for any valid victim, so a fold is
+                           ``ch_evict && ch_fold`` and an eviction ``ch_evict && !ch_fold``.
 vic.bl_*           S5      Eviction payload built from the victim entry. ``bl_commit``
                            captures a region victim into the BackInv pacer.
 dec                S4      Combinational decision table.
@@ -132,7 +134,10 @@ The five rules of the architecture are implemented as follows.
    tracker, or on the same condition as the new park. Way locks of an
    allocation are ORed into the locked-way mask of younger lookups of the same
    set, so a way just allocated by an older decision is never chosen as a
-   victim by a younger one.
+   victim by a younger one. A park broadcast holds back only new requests. A
+   retried lookup instead finds an older entry of its block or region through
+   the retry-queue search, which reports entries that are in the pipeline as
+   well as waiting ones, so older entries are never overtaken.
 4. Victim collision. A lookup whose block or region equals one that an older
    decision in S5 evicts, folds or demotes waits in the retry queue (on the
    eviction tracker, or ready at once for a fold).

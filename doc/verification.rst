@@ -78,3 +78,122 @@ A design file list for a top-level test is given as
 ``-f rtl/bzd_sim.f -f rtl/bzd.f -f rtl/bzd_chk.f`` in ``NAME_SOURCES``, so
 that the macro models and the bound checkers are compiled with the design.
 Assertions are on in both simulators.
+
+Unit testbenches
+----------------
+
+Tracker
+^^^^^^^
+
+``dv/unit/tracker`` tests ``bzd_tracker`` on its own. The testbench plays the
+lookup on the search side, response in on the acknowledgement side and the
+egress on the follow-up side, where ``ready`` is random. A reference model of
+the trackers and the retry queue (``bzd_tracker_ref.sv``), written from the
+interface specification and the tracker notes, runs one cycle behind the unit
+and compares every output: pool offers, search results at S3, ``accept``,
+follow-ups, retry issue order, ``rq_free``, ``rq_hold_new``, and the rejected
+events and log records. The model learns which tracker retired from
+``free_count`` and the allocations, and it checks that every allocation
+retires exactly once and that its count reaches zero at most once.
+
+The test ``tracker_unit`` runs the directed cases, resets the unit, and then
+runs constrained random traffic in five phases (short acknowledgements, long
+ones, a reset in mid-traffic with an acknowledgement in the first cycle after
+it, one hot set, and 3% hostile acknowledgements with a slow follow-up sink).
+``+test=directed`` or ``+test=random`` runs one half, ``+cycles=N`` sets the
+random length and ``+verbose`` prints every model event.
+
+================================= ==================================================
+Directed case                     What must happen
+================================= ==================================================
+CompAck before FwdAck             both accepted, retirement only after the second
+FwdAck with and without data      ReadSend with the forward's grant only for
+                                  ``data_sent`` 0
+Inv follow-ups, random ready      ReadSend M or GrantM only after the last InvAck,
+                                  held until taken
+acknowledgements never asked for  rejected, counted and logged (type 6)
+duplicate InvAck after reuse      the old generation is rejected and the new use
+                                  still waits for that core
+region and block victims          region acks only from the owner and only for
+                                  pending blocks
+recovery                          retirement after the 128th InvAck
+park behind a retired tracker     ready at once for gaps of 0 to 4 cycles
+wake by tracker, set and free     no early wake, ``rq_hold_new`` while the oldest
+                                  entry waits for trackers
+oldest first                      ready entries issue in age order
+re-park into a full queue         no free entry needed, ages kept
+search timing                     allocations seen from the S2 cycle on, retiring
+                                  trackers still reported
+================================= ==================================================
+
+The specification gives no cycle for some steps, so the model accepts the
+following bounds.
+
+=============================================== =========
+Step                                            Bound
+=============================================== =========
+last message to retirement                      4 cycles
+retirement to the woken entry on ``rq_valid``   1 to 2 cycles
+rejection to its event and log record           3 cycles
+count at zero to the follow-up offered          8 cycles
+=============================================== =========
+
+Lookup and array
+^^^^^^^^^^^^^^^^
+
+``dv/unit/lookup`` tests ``bzd_lookup`` with ``bzd_dirarray``, ``bzd_evict``
+and ``bzd_proto_decide`` and the real macro models. The testbench replaces the
+tracker unit with its own stand-in, which answers searches from its records of
+allocations and parks and retires trackers after a random time or when a case
+says so. The egress is a sink with full free counts, and a request source
+offers requests at chosen cycles.
+
+A reference directory (``bzd_lookup_ref.sv``) applies every decided request
+atomically in the order of the decision trace, with the victim that the trace
+names. For each lookup in S5 the testbench checks:
+
+* the trace four cycles after the issue, with the same request,
+* that no lookup is decided while a tracker holds its block or region, ahead
+  of an older retry entry for its region, or out of arrival order for its
+  block,
+* the classification, stale and demotion flags, snoops, response, LLC command,
+  dropped buffer and both tracker allocations against the reference,
+* that a victim is taken only from a full set, is neither locked nor touched,
+  and folds whenever a fold is allowed,
+* the set's entries after the write record against the reference,
+* paced BackInvs of region victims (owner, pending block, interval) and the
+  lookup's event counts and stale log records,
+* the issue holds on retry entries, ``rq_hold_new`` and write slots.
+
+At the end of each part the testbench waits for the write buffers to drain,
+reads all 16,384 entries from the macros and compares them with the reference,
+then sends a GetM from core 127 for every tracked block, which reveals each
+block's state through the pipeline, and reads the macros again.
+
+The test ``lookup_unit`` runs the hazard cases at region size 8, random
+traffic in four phases (short trackers, long trackers that run the pool dry,
+one hot set, short trackers), cuts further traffic with a reset, and runs
+random traffic again in plain sparse mode with hashing and lazy merge off.
+``+test=hazards`` or ``+test=random`` runs one part and ``+requests=N`` sets
+the random length.
+
+================================= ==================================================
+Hazard case (gaps 1 to 4)         What must happen
+================================= ==================================================
+extension then Put                the Put sees the extended region entry
+two misses to one set             different invalid ways
+GetM then GetS of one block       the GetS parks on the GetM's tracker
+fold then lookup                  the lookup finds the folded block (R) after the
+                                  fold, and the fold sends nothing
+miss then miss in a locked set    the second miss never evicts the first one's way
+================================= ==================================================
+
+The rates below were measured on the simulator with seed 1.
+
+============================================== ===================
+Stream                                         Result
+============================================== ===================
+32 conflict-free lookups to one set            1.00 per cycle
+48 lookups to different sets of one bank       0.55 per cycle
+24 lookups beside 30 parked retry entries      58 cycles
+============================================== ===================

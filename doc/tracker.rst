@@ -1,0 +1,197 @@
+Trackers and retry queue
+========================
+
+``bzd_tracker`` holds the 64 transaction trackers and the 32-entry retry queue.
+The pipeline allocates trackers at S5, searches them at S1 to S3 for locks, and
+parks lookups that meet a lock in the retry queue. Response in passes every
+acknowledgement and data message to the unit, which screens it against the
+addressed tracker in the same cycle. When a tracker has every acknowledgement
+it sends its follow-up, and once it also has its CompAck it retires and wakes
+the retry entries that wait for it.
+
+The unit is split into the pool (``bzd_tracker_pool``), the screen
+(``bzd_tracker_screen``), the follow-up senders (``bzd_tracker_follow``), the
+lock search (``bzd_tracker_search``) and the queue (``bzd_retry_queue``). All
+tracker state is in flip-flops.
+
+Tracker fields
+--------------
+
+Each tracker keeps the fields of ``bzd_trk_alloc_t`` as the allocation gave
+them. The pending bitmaps and the count change as acknowledgements arrive.
+
+=================== ======= ===============================================================
+Field               Bits    Use
+=================== ======= ===============================================================
+active              1       Allocated and not yet retired
+gen                 8       Generation, incremented at every allocation (0 after reset)
+kind                3       Request, block victim, region victim or recovery
+addr                42      Locked block, or the first block of a locked region
+region_lock, rlog   1, 3    Region lock and its region size, fixed at allocation
+set, way_mask       10, 16  Set and ways of the entries that the transaction involves
+requester           7       Requester, or the owner of a region victim
+txn, grant          8, 2    Requester's transaction id and the grant of the follow-up
+follow              2       Follow-up: none, ReadSend, GrantM or forward
+pending_cores       128     Cores that still owe an acknowledgement
+pending_blocks      16      Region victim blocks still owed, by block index in the group
+count               8       Acknowledgements still owed
+compack_due         1       CompAck expected and not yet received
+data_sent           1       ``data_sent`` of the accepted FwdAck
+follow_pend         1       Follow-up owed and not yet handed to its sender
+=================== ======= ===============================================================
+
+Allocation
+----------
+
+``srch.alloc_tid[0]`` and ``srch.alloc_tid[1]`` are the two lowest inactive
+ids, and ``srch.alloc_gen`` shows the generation that each receives. Both and
+``srch.free_count`` are read from the flip-flops, so they do not include
+trackers retiring in the same cycle. An allocation is captured at the end of
+the cycle. Slot 1 must only be used together with slot 0, and the lookup must
+not allocate more trackers than ``free_count`` shows.
+
+A tracker allocated with a count of zero and a ReadSend or GrantM follow-up
+owes that follow-up at once.
+
+Lock search
+-----------
+
+The key given at S1 is registered and compared in the S2 cycle with every
+tracker and retry entry. The results are registered and presented at S3, so
+they include every allocation and park captured up to the end of the S1 cycle.
+A tracker that retires in the S2 cycle is still reported.
+
+============ ==================================================================================
+Result       Meaning
+============ ==================================================================================
+blk_hit      An active tracker without a region lock holds the key's block. ``blk_wait`` is
+             WAIT_TRACKER with its id, generation and set.
+reg_hit      An active region lock contains the key's block under the tracker's own region
+             size. ``reg_wait`` names it like ``blk_wait``.
+way_lock     OR of the way masks of the active trackers of the key's set.
+rq_hit       A retry entry older than the lookup holds the key's block or region under the
+             current region size. For a retried lookup only entries older than its own count.
+             ``rq_wait`` is the youngest such entry's wait condition, or WAIT_NONE when that
+             entry is ready or in flight.
+============ ==================================================================================
+
+The block and region results assume that no two active trackers hold one block
+and that region locks do not overlap, which the pipeline guarantees and the
+checker asserts.
+
+Acknowledgement screening
+-------------------------
+
+``ack.ready`` is high from the first cycle after reset. ``ack.accept`` is
+decided in the cycle of ``ack.valid`` from the tracker that ``ack.tracker``
+names. Every message needs that tracker to be active with a generation equal
+to ``ack.gen``. The table gives the further conditions. "Pending core" means
+that the source's bit is set in ``pending_cores``.
+
+=========== ===================== ===================================================================
+Message     Tracker               Accepted when
+=========== ===================== ===================================================================
+InvAck      request, no forward   pending core, address equal, mask zero
+InvAck      block victim          pending core, address equal, mask zero or the block's own bit
+InvAck      recovery              pending core, address equal, mask equal to the region's blocks
+                                  (region lock) or the block's own bit
+InvAck      region victim         source is the owner, address equal to the region's first block,
+                                  one-hot mask whose block is still pending
+FwdAck      request with forward  pending core, address equal
+FwdData     request with forward  pending core, address equal
+WbData      block victim          pending core, address equal
+WbData      recovery              pending core, address in the locked block or region
+WbData      region victim         source is the owner, address in the region's 16-block group, and
+                                  that block still pending
+CompAck     any                   CompAck due, source is the requester, address equal
+=========== ===================== ===================================================================
+
+An accepted InvAck or FwdAck clears its pending bit and decrements the count. A
+FwdAck also records ``data_sent``. An accepted CompAck clears ``compack_due``.
+Data messages change no state. Every other message is rejected. A rejection
+raises ``ev.rejected`` and writes a log record of type 6 (ELOG_ACK) with the
+source and address, one cycle later.
+
+A WbData is never accepted for a request tracker, because no snoop of a request
+asks for a writeback and the data would reach the LLC.
+
+Follow-ups
+----------
+
+When the count reaches zero, a tracker owes a follow-up if its follow field
+asks for one. A ReadSend follow-up sends a ReadSend with the tracker's grant on
+``fol.llc``. A GrantM follow-up sends GrantM on ``fol.rsp``. A forward sends the
+ReadSend only when the FwdAck had ``data_sent`` 0. Each channel has its own
+output register and a round-robin arbiter over the 64 trackers, and moves one
+follow-up per cycle. The register holds its message until ``ready``.
+
+Retirement
+----------
+
+A tracker is finished when its count is zero, no CompAck is due, and no
+follow-up is owed or waiting in an output register. One finished tracker
+retires per cycle, chosen round robin. Every tracker needs at least one
+accepted message on response in, so one retirement per cycle keeps up with
+response in. The retirement is broadcast to the retry queue in the next cycle
+with the tracker's id, generation and set.
+
+Retry queue
+-----------
+
+Each entry holds the parked request, its wait condition and its state.
+
+========= ============================================================================
+State     Meaning
+========= ============================================================================
+free      Not in use
+waiting   Parked, waiting for its wake-up
+ready     Parked, may issue
+in flight Issued to S1 and not yet back at S5
+========= ============================================================================
+
+A park (``srch.park_valid``) takes the lowest free entry and makes it the
+youngest. A retried lookup re-parks into its own entry (``srch.park_rq_valid``)
+and keeps its age. The entry of a retried lookup stays in use while it is in
+flight, so a retry never needs a free entry. ``srch.done_valid`` frees the
+entry of a retried lookup that was decided.
+
+At the park, the wait condition is checked against the tracker state of that
+cycle, and the entry starts ready when:
+
+* WAIT_TRACKER names a tracker that is not active with that generation,
+* WAIT_SET names a set in which no tracker is active,
+* WAIT_FREE finds at least two free trackers, or
+* the condition is WAIT_NONE.
+
+A tracker that retires in the cycle of the park is still active, so the entry
+starts waiting and the retirement broadcast wakes it in the next cycle.
+
+A retirement broadcast readies every waiting entry that waits on that tracker
+and generation, on its set, or for free trackers. ``srch.rq_valid`` presents
+the oldest ready entry with its request, and ``srch.rq_ready`` moves it to in
+flight. Ages are kept as a 32 by 32 matrix of older-than bits.
+
+``srch.rq_free`` counts free entries. ``srch.rq_hold_new`` is high while any
+entry waits with WAIT_FREE. ``ctl.idle`` is high when no tracker is active and
+every entry is free.
+
+Checkers
+--------
+
+``bzd_tracker_chk`` is bound to ``bzd_tracker`` and ``bzd_retry_queue_chk`` to
+``bzd_retry_queue``. They assert the following.
+
+* No two active trackers without a region lock hold one block, and no two
+  active region locks overlap.
+* An allocation takes only inactive ids, slot 1 only with slot 0, and never more
+  trackers than are free. Its count equals the population of its pending bitmap.
+* For every active tracker, the count equals the population of the pending
+  cores, or of the pending blocks for a region victim. It falls by exactly one
+  per accepted acknowledgement and, once zero, stays zero until retirement.
+* A tracker retires only when finished, and a follow-up is owed only at count
+  zero.
+* Follow-up messages hold until ``ready`` and name an active tracker and its
+  generation.
+* Retry entries are never lost (free count plus used entries equals 32), their
+  ages form a strict order, every waiting entry has a live wake-up source, and
+  the issued entry is the oldest ready one.
