@@ -259,7 +259,7 @@ module bzd_lookup_decide
 
   always_comb begin
     mod_entry = hit_entry;
-    unique case (dec.hit_action)
+    case (dec.hit_action)
       HACT_ADD_SHARER: mod_entry.body.vec = hit_entry.body.vec | requester_bit;
       HACT_REMOVE_SHARER: begin
         mod_entry.body.vec = sharers_left;
