@@ -64,6 +64,8 @@ help:
 	@echo "  test-NAME    one test under both"
 	@echo "  list-tests   the names of all tests"
 	@echo "  model        Murphi protocol models (outside CI)"
+	@echo "  mutants      planted one-line faults against their tests (doc/mutants.rst)"
+	@echo "  mutants-check  every mutant applies to a copy and builds"
 	@echo "  synth        synthesis of $(TOP) at the slow corner"
 	@echo "  clean        remove $(BUILD)/"
 	@echo "Variables: JOBS=$(JOBS) BUILD_JOBS=$(BUILD_JOBS) SEEDS (overrides every test's seeds)"
@@ -120,6 +122,7 @@ elab-design: require-rtl-list
 
 TESTS :=
 include $(sort $(wildcard dv/*/tests.mk dv/unit/*/tests.mk))
+include dv/mutants/mutants.mk
 
 TEST_DIR := $(BUILD)/test
 TEST_RESULTS := $(foreach test,$(TESTS),$(TEST_DIR)/$(test)/sim/results $(TEST_DIR)/$(test)/verilator/results)
