@@ -197,3 +197,202 @@ Stream                                         Result
 48 lookups to different sets of one bank       0.55 per cycle
 24 lookups beside 30 parked retry entries      58 cycles
 ============================================== ===================
+
+Reference model
+---------------
+
+``dv/model/bzd_ref_model.cpp`` is a transaction-level model of one slice,
+written from the interface specification alone. It keeps the directory record
+of every block (I, S, EM or R), the block and region entries of every set, the
+requests that request in accepted and that are not yet decided, and one
+transaction for every tracker that the slice must hold, with the targets it
+still awaits and its CompAck. It has no ways, no pipeline timing and no
+pseudo-LRU order.
+
+The slice may order the decisions of different blocks freely and chooses its
+own victims, so the model takes both from the decision trace. For every
+decision it computes the outcome itself from its own record: the messages on
+snoop out and response out with every header field, the LLC commands, the new
+record of the block and its set, the eviction or fold of the victim, and the
+counters and error log. It checks the trace's set, classification, stale and
+demotion flags against its own, and it checks that the victim is legal. A
+victim must be a valid entry of the set that tracks no block of an active
+request and that the decision does not change, and a decision may take one
+only when its new entry does not fit in the set. A foldable block victim must
+be folded unless the owner's region entry is locked.
+
+A transaction learns its tracker id and generation from its first outbound
+message. Every later message of the transaction must carry the same pair, and
+a new use of a tracker must carry the previous generation plus one. An
+acknowledgement is accepted exactly when the specification accepts it, so the
+model predicts every follow-up and every rejection.
+
+The specification leaves a few choices to the slice. The model accepts
+either outcome in these cases.
+
+======================================= ==============================================
+Case                                    What the model accepts
+======================================= ==============================================
+GetS or GetM on R{o} that clears o's    an eviction when the set held 16 entries before
+last bit and needs a new entry          the decision, or none
+fold target touched by an active        fold or eviction
+request, or whose last transaction
+retired within 16 cycles
+======================================= ==============================================
+
+``dv/model/test_ref_model.cpp`` runs the rows of the Requests table, the
+ingress and acknowledgement screening, evictions, folds and pacing against
+outcomes typed from the specification. It also plays a slice that errs and
+checks that each check of the model fires.
+
+Top-level harness
+-----------------
+
+The harness in ``dv/harness`` drives ``bzd_top`` from C++ under both
+simulators. ``bzd_trace_mon.sv`` is bound to ``bzd_lookup`` and passes every
+cycle's decision trace to the harness, which hands it to the model before the
+outbound messages and inbound acknowledgements of the same cycle.
+
+=========================== ======================================================
+Component                   Behaviour
+=========================== ======================================================
+Cache models (128)          MESI L2 with a small capacity, a writeback buffer that
+                            answers snoops with its data, one request or Put per
+                            block, CompAck on every grant, and the obligations of
+                            a cache in the specification. Stores write unique
+                            values.
+Mesh                        per channel and core pair in order, hop latency with
+                            jitter, extra latency per core for skew, whole
+                            messages with head and tail on request in and
+                            response in, and a credit returned for every
+                            outbound flit, some of them late
+LLC bank and memory         random ``llc_req_ready``, per-block command order,
+                            Data to the requester after a latency, Write to
+                            memory with WriteDone, Flush with FlushDone
+APB driver                  one access at a time, register offsets from
+                            ``sw/include/bzd_regs.h``
+Scoreboard                  the reference model, fed with every accepted request
+                            and acknowledgement, every decision and every
+                            outbound message
+Watchdog                    fails a run in which nothing is decided, sent or
+                            accepted for 20,000 cycles while work is outstanding
+=========================== ======================================================
+
+You run one test or group by hand from a build of ``top_random``, for example
+``build/test/top_random/verilator/obj/sim +test=same_set +seed=3 +verbose``.
+``+verbose`` prints every decision and every message at the ports.
+
+Checks
+------
+
+The harness fails a run on any of the following.
+
+* An outbound message or LLC command that the model does not expect, with any
+  field different, a nonzero unused field, or a wrong tracker or generation.
+* An LLC command for a block ahead of an earlier one for the same block.
+* BackInvs of one region victim closer than the PACE interval.
+* A decision for a request that was not accepted, ahead of an older request for
+  the same block, or while a transaction locks its block or region.
+* An expectation still open, or a request not complete, when the run drains.
+* A block held by a writer and another cache at once.
+* A load or a fill whose data is not the last store to that block.
+* A block held by a cache that the directory does not record and no
+  outstanding snoop still addresses.
+* A region bit set for a block that another core holds.
+* A flit sent without a credit, an output active in reset, ``req_in_ready``
+  during the reset walk, or ``llc_rsp_ready`` low.
+* At the end of a run, any counter, the error log, ERR_COUNT, IRQ_STATUS or
+  ``irq`` different from the model.
+
+Test plan
+---------
+
+Every top-level entry except ``top_random`` runs the harness that
+``top_random`` builds, with its own ``+test`` group, so the design is compiled
+once per simulator. The status is from the last run of this landing, and the
+failures are explained below the table.
+
+================ ========== ================================================ ===========
+Entry            Seeds      What it covers                                   Status
+================ ========== ================================================ ===========
+model_ref        1          Requests table, screening, evictions, folds,     passes
+                            pacing, checks that must fire (plain and with
+                            the sanitizers)
+top_random       1 2 3 4    4,000 loads, stores and evictions over ten sets  fails
+                            of twelve regions, 1% hostile messages
+                            (duplicate and stray acks, PutM from a
+                            non-owner, Upgrade from a former sharer), LLC
+                            backpressure, late credits, skewed latency,
+                            counters and error log against the model (R5,
+                            R6, R15)
+top_quiet        1 2        the same traffic without hostile messages and    fails
+                            backpressure
+top_directed     1          same-set gaps of 1 to 4 for extension then Put,  passes
+                            two misses for the last way, fold then lookup
+                            (R1); same-block gaps of 1 to 4 behind GetM on S
+                            and on R (R2); 2 to 48 GetM to one block with
+                            same-bank traffic (R3); CompAck before FwdAck
+                            (R4); Puts from sharers (R5); delayed and
+                            stale-generation acks (R6)
+top_perf         1          lookup and first-flit latency on free ports and  fails
+                            beside writebacks (R8), throughput sweep with
+                            per-port use (R8, R9), power-of-two stride and
+                            one-bank streams (R10)
+top_modes        1          random traffic after a mode change to lazy       fails
+                            merge off, plain sparse, and 16-block hashed
+================ ========== ================================================ ===========
+
+======================== ======================================================
+Entry                    Reason for the failure
+======================== ======================================================
+top_random, top_quiet    the tracker checker's ``a_region_locks_disjoint``
+                         fires when two regions of one set are evicted a few
+                         cycles apart. Without that checker every seed passes.
+top_perf                 throughput is 0.87 at occupancy 64 and 0.46 at 128,
+                         with only 56 to 59 trackers in use at once
+top_modes                a MODE write on an idle slice starts no drain, so
+                         STATUS never shows flushed
+======================== ======================================================
+
+The top-level tests do not yet cover malformed flits, ECC injection and
+recovery (R7), resets in mid-traffic (R12, R14), mode changes under traffic
+(R11, R13) or the storm bound. ``top_modes`` changes the mode only on an idle
+slice.
+
+``top_random`` fails a seed that misses any of these cover points.
+
+===================== ======================================================
+Cover point           Counted when
+===================== ======================================================
+demotion              GetS finds a region bit of another core
+fold                  a block victim is folded into its owner's region entry
+region eviction       a region entry is evicted
+CompAck first         a forward's CompAck is accepted before its FwdAck
+stale Put             a Put does not match the record
+===================== ======================================================
+
+Measured results
+----------------
+
+The figures below were measured under Verilator with seed 1. Lookup latency
+is counted from the cycle request in accepts a one-flit request to the cycle
+of its decision trace, which includes the ingress cycle. Occupancy is counted
+from the decision to the cycle response in accepts the CompAck. A throughput
+target is met at 95% of ``min(1, 64 / occupancy)``, and half of that for a
+stream whose sets all fall in one bank.
+
+=============================================== =============== ===============
+Item                                            Required        Measured
+=============================================== =============== ===============
+request in to decision                          6 cycles        5 cycles
+request to first flit, snoop out                8 cycles        6 cycles
+request to first flit, response out             8 cycles        6 cycles
+request to first flit, LLC request              8 cycles        6 cycles
+first LLC command beside writebacks, free       8 cycles        6 cycles
+port cycles only
+throughput at occupancy 37                      0.95            1.00
+throughput at occupancy 64                      0.95            0.87
+throughput at occupancy 128                     0.475           0.46
+stride of four sets, occupancy 37               0.95            1.00
+one-bank stream, occupancy 37                   0.475           0.50
+=============================================== =============== ===============

@@ -1,0 +1,724 @@
+// Brazos-DIR top-level harness
+
+#include "bzd_env.h"
+
+#include <algorithm>
+#include <cstdio>
+
+#include "Vbzd_top.h"
+#include "Vbzd_top__Dpi.h"
+#include "bzd_regs.h"
+#include "verilated.h"
+
+namespace bzd {
+
+bool verbose = false;
+
+namespace {
+
+Env* g_env = nullptr;
+
+Flit read_flit(const VlWide<4>& wide) {
+  Flit flit = 0;
+  for (int word = 3; word >= 0; --word) flit = (flit << 32) | wide[word];
+  return flit;
+}
+
+void write_flit(VlWide<4>& wide, Flit flit) {
+  for (int word = 0; word < 4; ++word) wide[word] = static_cast<uint32_t>(flit >> (32 * word));
+}
+
+BlockData read_block(const VlWide<16>& wide) {
+  BlockData data{};
+  for (int word = 0; word < kBlockWords; ++word) {
+    data[word] = (uint64_t{wide[2 * word + 1]} << 32) | wide[2 * word];
+  }
+  return data;
+}
+
+uint64_t mix(uint64_t value) {
+  value ^= value >> 33;
+  value *= 0xff51afd7ed558ccdULL;
+  value ^= value >> 33;
+  value *= 0xc4ceb9fe1a85ec53ULL;
+  return value ^ (value >> 33);
+}
+
+}  // namespace
+
+// Mesh
+
+int Mesh::latency(Channel channel, int src, int dst) {
+  const Knobs& knobs = env_.knobs;
+  int home = knobs.home_id;
+  int hops = std::abs(src % 16 - dst % 16) + std::abs(src / 16 - dst / 16);
+  int cycles = knobs.mesh_base + knobs.mesh_hop * hops;
+  if (knobs.mesh_jitter > 0) cycles += env_.random(0, knobs.mesh_jitter);
+  switch (channel) {
+    case Channel::Request:
+    case Channel::ResponseIn: cycles += knobs.extra_to_home[src]; break;
+    case Channel::Snoop:
+    case Channel::ResponseOut: cycles += knobs.extra_from_home[dst]; break;
+    case Channel::Data:
+      cycles += src == home ? knobs.extra_from_home[dst] : knobs.extra_core_to_core[src];
+      break;
+  }
+  return std::max(1, cycles);
+}
+
+void Mesh::send(Channel channel, const Message& msg, int latency_override) {
+  int src = msg.src;
+  int dst = msg.dst;
+  int cycles = latency_override >= 0 ? latency_override : latency(channel, src, dst);
+  uint64_t& last = channel_time_[{src, dst, static_cast<int>(channel)}];
+  uint64_t time = std::max(env_.cycle() + static_cast<uint64_t>(cycles), last);
+  last = time;
+  events_.push(Event{time, seq_++, channel, msg});
+}
+
+void Mesh::deliver(uint64_t now) {
+  while (!events_.empty() && events_.top().time <= now) {
+    Event event = events_.top();
+    events_.pop();
+    switch (event.channel) {
+      case Channel::Request: request_port.push_back(event.msg); break;
+      case Channel::ResponseIn: response_port.push_back(event.msg); break;
+      default: env_.caches[event.msg.dst]->receive(event.msg); break;
+    }
+  }
+}
+
+// LLC bank
+
+BlockData LlcBank::initial(Addr addr) {
+  BlockData data{};
+  for (int word = 0; word < kBlockWords; ++word) data[word] = mix(addr * 8 + static_cast<uint64_t>(word));
+  return data;
+}
+
+BlockData LlcBank::read(Addr addr) const {
+  auto it = memory_.find(addr);
+  return it == memory_.end() ? initial(addr) : it->second;
+}
+
+void LlcBank::accept(uint64_t now, const LlcCommand& cmd) {
+  const Knobs& knobs = env_.knobs;
+  uint64_t time = now + static_cast<uint64_t>(env_.random(knobs.llc_latency_min, knobs.llc_latency_max));
+  if (cmd.op == LLC_FLUSH) {
+    if (writes_outstanding_) env_.fail("Flush sent before every Write has its WriteDone");
+    time = std::max(time, last_time_ + 1);
+  } else {
+    uint64_t& block = block_time_[cmd.addr];
+    time = std::max(time, block);
+    block = time;
+  }
+  last_time_ = std::max(last_time_, time);
+  if (cmd.op == LLC_WRITE) ++writes_outstanding_;
+  pending_.push(Command{time, seq_++, cmd});
+}
+
+void LlcBank::step(uint64_t now) {
+  while (!pending_.empty() && pending_.top().time <= now) {
+    LlcCommand cmd = pending_.top().cmd;
+    pending_.pop();
+    switch (cmd.op) {
+      case LLC_READSEND: {
+        Message data;
+        data.opcode = OP_DATA;
+        data.src = env_.knobs.home_id;
+        data.dst = cmd.core;
+        data.txn = cmd.txn;
+        data.tracker = cmd.tracker;
+        data.gen = cmd.gen;
+        data.addr = cmd.addr;
+        data.grant = cmd.grant;
+        data.has_data = true;
+        data.data = read(cmd.addr);
+        env_.mesh.send(Channel::Data, data);
+        break;
+      }
+      case LLC_WRITE:
+        memory_[cmd.addr] = cmd.data;
+        responses_.push_back({LLCR_WRITE_DONE, cmd.addr});
+        break;
+      case LLC_FLUSH: responses_.push_back({LLCR_FLUSH_DONE, 0}); break;
+      default: break;
+    }
+  }
+}
+
+// APB
+
+void ApbDriver::drive(Vbzd_top& top) {
+  if (phase_ == 0 && !queue_.empty()) phase_ = 1;
+  else if (phase_ == 1) phase_ = 2;
+  if (phase_ == 0) {
+    top.psel = 0;
+    top.penable = 0;
+    return;
+  }
+  const Access& access = queue_.front();
+  top.psel = 1;
+  top.penable = phase_ == 2;
+  top.pwrite = access.write;
+  top.paddr = access.addr;
+  top.pwdata = access.data;
+  top.pstrb = 0xf;
+  top.pprot = 0;
+}
+
+void ApbDriver::sample(Vbzd_top& top) {
+  if (phase_ != 2 || !top.pready) return;
+  Access access = queue_.front();
+  queue_.pop_front();
+  phase_ = 0;
+  if (access.done) access.done(top.prdata, top.pslverr);
+}
+
+// Environment
+
+Env::Env(const Knobs& knobs_in, uint64_t seed, const std::string& name)
+    : knobs(knobs_in),
+      model(knobs_in.home_id, knobs_in.mode),
+      mesh(*this),
+      llc(*this),
+      context_(new VerilatedContext),
+      name_(name),
+      rng_(seed) {
+  context_->randSeed(static_cast<int>(seed & 0x7fffffff));
+  top_.reset(new Vbzd_top(context_.get()));
+  for (int core = 0; core < kCores; ++core) caches.emplace_back(new Cache(*this, core));
+  model.on_failure([this](const std::string& text) { fail("model: " + text); });
+  model.on_match([this](const MatchInfo& info) {
+    note_progress();
+    if (!info.first_of_request || info.accepted == 0) return;
+    if (message_flits(info.request_opcode) != 1) return;
+    uint64_t valid = info.port == Port::Llc ? llc_valid_since_ : info.cycle;
+    int busy = 0;
+    if (info.port == Port::Llc) {
+      for (auto it = llc_transfer_cycles_.rbegin(); it != llc_transfer_cycles_.rend() && *it >= info.accepted; ++it) {
+        if (*it < valid) ++busy;
+      }
+    }
+    stats.first_flit.push_back({static_cast<int>(valid - info.accepted), busy, info.port});
+  });
+  g_env = this;
+}
+
+Env::~Env() {
+  top_->final();
+  g_env = nullptr;
+}
+
+void Env::fail(const std::string& what) {
+  ++failures_;
+  if (failures_ <= 25) std::printf("ERROR %s cycle %llu: %s\n", name_.c_str(), (unsigned long long)cycle_, what.c_str());
+  if (failures_ == 25) std::printf("ERROR %s: further errors suppressed\n", name_.c_str());
+}
+
+bool Env::reset_walk_done() const { return !in_reset_ && cycle_ >= reset_done_ + kResetWalkCycles; }
+
+void Env::reset(int cycles) {
+  in_reset_ = true;
+  for (int cycle = 0; cycle < cycles; ++cycle) step();
+  in_reset_ = false;
+  reset_done_ = cycle_;
+  snoop_credits_ = kSnoopCredits;
+  response_credits_ = kResponseCredits;
+  note_progress();
+}
+
+void Env::trace(const Decision& decision) { traces_.push_back(decision); }
+
+Addr Env::address(int set, uint32_t upper, int rbi) const {
+  return make_address(upper, set, knobs.home_id, rbi, model.mode().rlog, model.mode().hash);
+}
+
+void Env::drive_inputs() {
+  Vbzd_top& top = *top_;
+  top.rst_n = !in_reset_;
+  top.home_id = knobs.home_id;
+
+  // Request in and response in, one message at a time
+  auto present = [&](Inbound& port, std::deque<Message>& queue) {
+    if (!port.active && !queue.empty() && !in_reset_) {
+      port.msg = queue.front();
+      queue.pop_front();
+      port.flits = encode_message(port.msg);
+      port.next = 0;
+      port.active = true;
+    }
+  };
+  present(request_in_, mesh.request_port);
+  present(response_in_, mesh.response_port);
+  top.req_in_valid = request_in_.active;
+  top.req_in_head = request_in_.active && request_in_.next == 0;
+  top.req_in_tail = request_in_.active && request_in_.next + 1 == request_in_.flits.size();
+  write_flit(top.req_in_flit, request_in_.active ? request_in_.flits[request_in_.next] : 0);
+  top.rsp_in_valid = response_in_.active;
+  top.rsp_in_head = response_in_.active && response_in_.next == 0;
+  top.rsp_in_tail = response_in_.active && response_in_.next + 1 == response_in_.flits.size();
+  write_flit(top.rsp_in_flit, response_in_.active ? response_in_.flits[response_in_.next] : 0);
+
+  // Credits, at most one per port per cycle
+  snoop_credit_pin_ = !in_reset_ && !snoop_credit_times_.empty() && snoop_credit_times_.front() <= cycle_;
+  if (snoop_credit_pin_) snoop_credit_times_.pop_front();
+  response_credit_pin_ = !in_reset_ && !response_credit_times_.empty() && response_credit_times_.front() <= cycle_;
+  if (response_credit_pin_) response_credit_times_.pop_front();
+  top.snp_out_credit = snoop_credit_pin_;
+  top.rsp_out_credit = response_credit_pin_;
+
+  // LLC bank
+  llc_ready_ = !in_reset_ && chance(knobs.llc_ready_rate);
+  top.llc_req_ready = llc_ready_;
+  top.llc_rsp_valid = !in_reset_ && llc.response_valid();
+  top.llc_rsp_op = llc.response_valid() ? llc.response().first : 0;
+  top.llc_rsp_addr = llc.response_valid() ? llc.response().second : 0;
+
+  apb.drive(top);
+}
+
+void Env::sample_outputs() {
+  Vbzd_top& top = *top_;
+  sample_ = Sample{};
+  if (in_reset_) {
+    if (top.req_in_ready || top.rsp_in_ready || top.llc_rsp_ready || top.snp_out_valid || top.rsp_out_valid ||
+        top.llc_req_valid || top.irq) {
+      fail("an output is active while rst_n is low");
+    }
+    return;
+  }
+  sample_.request_in = top.req_in_valid && top.req_in_ready;
+  sample_.response_in = top.rsp_in_valid && top.rsp_in_ready;
+  sample_.snoop_out = top.snp_out_valid;
+  sample_.snoop_flit = read_flit(top.snp_out_flit);
+  if (top.snp_out_valid && !(top.snp_out_head && top.snp_out_tail)) fail("snoop flit without head and tail");
+  sample_.response_out = top.rsp_out_valid;
+  sample_.response_flit = read_flit(top.rsp_out_flit);
+  if (top.rsp_out_valid && !(top.rsp_out_head && top.rsp_out_tail)) fail("response flit without head and tail");
+  if (top.req_in_ready && cycle_ < reset_done_ + kResetWalkCycles) {
+    fail("request in ready during the reset walk");
+  }
+
+  // LLC command: remember when it first became valid
+  if (top.llc_req_valid && !llc_valid_prev_) llc_valid_since_ = cycle_;
+  llc_valid_prev_ = top.llc_req_valid && !top.llc_req_ready;
+  sample_.llc_req = top.llc_req_valid && top.llc_req_ready;
+  if (sample_.llc_req) {
+    LlcCommand& cmd = sample_.llc_cmd;
+    cmd.op = top.llc_req_op;
+    cmd.addr = top.llc_req_addr;
+    cmd.core = top.llc_req_core;
+    cmd.txn = top.llc_req_txn;
+    cmd.grant = top.llc_req_grant;
+    cmd.tracker = top.llc_req_tracker;
+    cmd.gen = top.llc_req_gen;
+    cmd.data = read_block(top.llc_req_data);
+  }
+  sample_.llc_rsp = top.llc_rsp_valid && top.llc_rsp_ready;
+  if (top.llc_rsp_valid && !top.llc_rsp_ready) fail("llc_rsp_ready low outside reset");
+  apb.sample(top);
+}
+
+void Env::process_edge() {
+  if (in_reset_) {
+    traces_.clear();
+    return;
+  }
+
+  // Decisions first, since a decision in this cycle cannot depend on anything accepted at this edge
+  for (const Decision& d : traces_) {
+    if (verbose) std::printf("%8llu decide %s\n", (unsigned long long)cycle_, d.str().c_str());
+    if (!d.parked) note_progress();
+    auto key = std::make_tuple(d.opcode, d.src, d.txn, d.addr);
+    auto accepted = accept_cycles_.find(key);
+    if (accepted != accept_cycles_.end() && message_flits(d.opcode) == 1 && looked_up_.insert(key).second) {
+      stats.lookup_latency.push_back(static_cast<int>(cycle_ - accepted->second));
+    }
+    if (d.parked) {
+      ++stats.parked;
+    } else if (is_request(d.opcode)) {
+      ++stats.decided;
+      stats.decide_cycles.push_back(cycle_);
+      looked_up_.erase(key);
+      accept_cycles_.erase(key);
+    }
+    model.decide(cycle_, d);
+    if (decision_hook) decision_hook(d);
+    dirty_blocks_.insert(d.addr);
+    if (d.evict || d.fold) {
+      for (int index = 0; index < kGroupBlocks; ++index) dirty_blocks_.insert(group_base(d.victim_addr) + index);
+    }
+  }
+  traces_.clear();
+
+  // Outbound messages
+  if (sample_.snoop_out) {
+    ++stats.flits[1];
+    if (snoop_credits_ <= 0) fail("snoop flit sent without a credit");
+    --snoop_credits_;
+    Message msg = decode_header(sample_.snoop_flit);
+    if (verbose) std::printf("%8llu snoop out %s\n", (unsigned long long)cycle_, msg.str().c_str());
+    model.snoop_out(cycle_, msg);
+    seen_snoops.push_back(msg);
+    if (seen_snoops.size() > 64) seen_snoops.erase(seen_snoops.begin());
+    if (snoop_hook) snoop_hook(msg);
+    if (msg.dst < kCores) mesh.send(Channel::Snoop, msg);
+    uint64_t delay = static_cast<uint64_t>(chance(knobs.credit_late_rate) ? knobs.credit_late_delay : knobs.credit_delay);
+    snoop_credit_times_.push_back(cycle_ + delay);
+    std::sort(snoop_credit_times_.begin(), snoop_credit_times_.end());
+  }
+  if (sample_.response_out) {
+    ++stats.flits[2];
+    if (response_credits_ <= 0) fail("response flit sent without a credit");
+    --response_credits_;
+    Message msg = decode_header(sample_.response_flit);
+    if (verbose) std::printf("%8llu response out %s\n", (unsigned long long)cycle_, msg.str().c_str());
+    model.response_out(cycle_, msg);
+    if (msg.dst < kCores) mesh.send(Channel::ResponseOut, msg);
+    uint64_t delay = static_cast<uint64_t>(chance(knobs.credit_late_rate) ? knobs.credit_late_delay : knobs.credit_delay);
+    response_credit_times_.push_back(cycle_ + delay);
+    std::sort(response_credit_times_.begin(), response_credit_times_.end());
+  }
+  if (snoop_credit_pin_) ++snoop_credits_;
+  if (response_credit_pin_) ++response_credits_;
+  if (snoop_credits_ > kSnoopCredits || response_credits_ > kResponseCredits) fail("credit counter above its reset value");
+  if (sample_.llc_req) {
+    ++stats.flits[3];
+    llc_transfer_cycles_.push_back(cycle_);
+    if (verbose) std::printf("%8llu llc %s\n", (unsigned long long)cycle_, sample_.llc_cmd.str().c_str());
+    model.llc_request(cycle_, sample_.llc_cmd);
+    llc.accept(cycle_, sample_.llc_cmd);
+    if (sample_.llc_cmd.op == LLC_WRITE) dirty_blocks_.insert(sample_.llc_cmd.addr);
+  }
+
+  // Inbound messages complete at their tail flit
+  if (sample_.request_in) {
+    ++stats.flits[0];
+    if (request_in_.next == 0) request_in_.head_cycle = cycle_;
+    if (++request_in_.next == request_in_.flits.size()) {
+      request_in_.active = false;
+      ++stats.accepted;
+      note_progress();
+      const Message& msg = request_in_.msg;
+      if (verbose) std::printf("%8llu request in %s\n", (unsigned long long)cycle_, msg.str().c_str());
+      accept_cycles_[std::make_tuple(msg.opcode, msg.src, msg.txn, msg.addr)] = request_in_.head_cycle;
+      model.request(cycle_, msg);
+    }
+  }
+  if (sample_.response_in) {
+    ++stats.flits[4];
+    if (++response_in_.next == response_in_.flits.size()) {
+      response_in_.active = false;
+      note_progress();
+      if (verbose) std::printf("%8llu response in %s\n", (unsigned long long)cycle_, response_in_.msg.str().c_str());
+      model.response(cycle_, response_in_.msg);
+      dirty_blocks_.insert(response_in_.msg.addr);
+    }
+  }
+  if (sample_.llc_rsp) {
+    if (llc.response().first == LLCR_WRITE_DONE) llc.write_done();
+    llc.pop_response();
+  }
+}
+
+void Env::finish_cycle() {
+  for (Addr addr : dirty_blocks_) check_block(addr);
+  dirty_blocks_.clear();
+  if (cycle_ % 4096 == 0) sweep_invariants();
+
+  // Delayed hostile acknowledgements
+  for (auto it = delayed_.begin(); it != delayed_.end();) {
+    if (it->first <= cycle_) {
+      mesh.send(Channel::ResponseIn, it->second);
+      it = delayed_.erase(it);
+    } else {
+      ++it;
+    }
+  }
+
+  bool busy = !model.quiet() || mesh.in_flight() || llc.busy() || !mesh.request_port.empty() ||
+              !mesh.response_port.empty() || request_in_.active || response_in_.active;
+  if (!busy) note_progress();
+  if (busy && cycle_ - last_progress_ > knobs.watchdog) {
+    fail("no progress for " + std::to_string(knobs.watchdog) + " cycles");
+    for (const auto& line : model.leftovers()) std::printf("  %s\n", line.c_str());
+    last_progress_ = cycle_;
+  }
+}
+
+void Env::step() {
+  mesh.deliver(cycle_);
+  llc.step(cycle_);
+  drive_inputs();
+  top_->clk = 0;
+  top_->eval();
+  sample_outputs();
+  context_->timeInc(1);
+  top_->clk = 1;
+  top_->eval();
+  context_->timeInc(1);
+  process_edge();
+  finish_cycle();
+  ++cycle_;
+}
+
+bool Env::run_until(const std::function<bool()>& done, uint64_t limit, const char* what) {
+  for (uint64_t count = 0; count < limit; ++count) {
+    if (done()) return true;
+    step();
+    if (failures_ > 50) return false;
+  }
+  if (done()) return true;
+  fail(std::string("timed out waiting for ") + what);
+  return false;
+}
+
+void Env::run(uint64_t cycles) {
+  for (uint64_t count = 0; count < cycles && failures_ <= 50; ++count) step();
+}
+
+bool Env::wait_ready(uint64_t limit) {
+  return run_until([this] { return reset_walk_done(); }, limit, "the end of the reset walk");
+}
+
+bool Env::drain(uint64_t limit) {
+  auto quiet = [this] {
+    if (!model.quiet() || mesh.in_flight() || llc.busy() || !mesh.request_port.empty() ||
+        !mesh.response_port.empty() || request_in_.active || response_in_.active || !delayed_.empty()) {
+      return false;
+    }
+    for (const auto& cache : caches) {
+      if (cache->outstanding()) return false;
+    }
+    return true;
+  };
+  bool ok = run_until(quiet, limit, "the slice to drain");
+  if (!ok) {
+    for (const auto& line : model.leftovers()) std::printf("  %s\n", line.c_str());
+  }
+  run(32);
+  for (const auto& cache : caches) cache->check_idle();
+  sweep_invariants();
+  return ok;
+}
+
+// Registers
+
+uint32_t Env::read_reg(uint32_t offset, bool* error) {
+  uint32_t value = 0;
+  bool done = false;
+  apb.push({false, offset, 0, [&](uint32_t data, bool err) {
+              value = data;
+              if (error) *error = err;
+              done = true;
+            }});
+  run_until([&] { return done; }, 100, "an APB read");
+  return value;
+}
+
+bool Env::write_reg(uint32_t offset, uint32_t value) {
+  bool error = false;
+  bool done = false;
+  apb.push({true, offset, value, [&](uint32_t, bool err) {
+              error = err;
+              done = true;
+            }});
+  run_until([&] { return done; }, 100, "an APB write");
+  return !error;
+}
+
+// Drain, flush and commit a new mode, as the host does for every slice
+bool Env::change_mode(const Mode& next) {
+  uint32_t value = (static_cast<uint32_t>(next.rlog) << BZD_MODE_RLOG_SHIFT) |
+                   (next.hash ? BZD_MODE_HASH_MASK : 0u) | (next.lazy ? BZD_MODE_LAZY_MASK : 0u);
+  bool accepted = write_reg(BZD_MODE_OFFSET, value);
+  bool expected = model.mode_write(cycle_, next, !reset_walk_done());
+  if (accepted != expected) {
+    fail(std::string("MODE write ") + (accepted ? "accepted" : "refused") + ", the model expects the opposite");
+    return false;
+  }
+  if (!accepted) return false;
+  uint32_t status = 0;
+  bool flushed = run_until(
+      [&] {
+        status = read_reg(BZD_STATUS_OFFSET);
+        return (status & BZD_STATUS_FLUSHED_MASK) != 0;
+      },
+      5000, "STATUS flushed");
+  if (!flushed) {
+    std::printf("  STATUS reads 0x%x after the MODE write\n", status);
+    return false;
+  }
+  if (!model.flushed()) fail("STATUS shows flushed before the Flush reached the LLC bank");
+  write_reg(BZD_CONTROL_OFFSET, BZD_CONTROL_COMMIT_MASK);
+  model.commit(cycle_);
+  uint32_t mode = read_reg(BZD_MODE_OFFSET);
+  if ((mode & (BZD_MODE_RLOG_MASK | BZD_MODE_HASH_MASK | BZD_MODE_LAZY_MASK)) != value) fail("MODE reads " + std::to_string(mode) + " after the commit");
+  return !failed();
+}
+
+// Counters, error log and interrupt against the model, once the slice is quiet
+bool Env::check_registers() {
+  static const struct {
+    uint32_t offset;
+    int counter;
+    const char* name;
+  } counters[] = {
+      {BZD_CNT_LOOKUP_OFFSET, CNT_LOOKUP, "CNT_LOOKUP"},   {BZD_CNT_REGION_OFFSET, CNT_REGION, "CNT_REGION"},
+      {BZD_CNT_DEMOTE_OFFSET, CNT_DEMOTE, "CNT_DEMOTE"},   {BZD_CNT_MERGE_OFFSET, CNT_MERGE, "CNT_MERGE"},
+      {BZD_CNT_DIRINV_OFFSET, CNT_DIRINV, "CNT_DIRINV"},   {BZD_CNT_REJECT_OFFSET, CNT_REJECT, "CNT_REJECT"},
+      {BZD_CNT_STALE_OFFSET, CNT_STALE, "CNT_STALE"},      {BZD_CNT_CORR_OFFSET, CNT_CORR, "CNT_CORR"},
+      {BZD_CNT_UNCORR_OFFSET, CNT_UNCORR, "CNT_UNCORR"},   {BZD_CNT_REFUSED_OFFSET, CNT_REFUSED, "CNT_REFUSED"},
+  };
+  bool ok = true;
+  for (const auto& counter : counters) {
+    uint32_t seen = read_reg(counter.offset);
+    uint32_t want = model.counter(counter.counter);
+    std::printf("  %-12s %10u  model %10u\n", counter.name, seen, want);
+    if (seen != want) {
+      fail(std::string(counter.name) + " reads " + std::to_string(seen) + ", the model counts " + std::to_string(want));
+      ok = false;
+    }
+  }
+
+  const ErrorLog& log = model.error_log();
+  uint32_t info = read_reg(BZD_ERR_INFO_OFFSET);
+  uint32_t count = read_reg(BZD_ERR_COUNT_OFFSET);
+  uint64_t addr = read_reg(BZD_ERR_ADDR_LO_OFFSET) |
+                  (uint64_t{read_reg(BZD_ERR_ADDR_HI_OFFSET) & BZD_ERR_ADDR_HI_MASK} << 32);
+  bool valid = info & BZD_ERR_INFO_VALID_MASK;
+  bool overflow = info & BZD_ERR_INFO_OVERFLOW_MASK;
+  int type = static_cast<int>((info & BZD_ERR_INFO_TYPE_MASK) >> BZD_ERR_INFO_TYPE_SHIFT);
+  int source = static_cast<int>((info & BZD_ERR_INFO_SOURCE_MASK) >> BZD_ERR_INFO_SOURCE_SHIFT);
+  std::printf("  ERR_INFO     valid %d overflow %d type %d source %d addr 0x%llx count %u, model logged %u\n", valid,
+              overflow, type, source, (unsigned long long)addr, count, log.logged);
+  if (valid != log.valid || overflow != log.overflow) {
+    fail("ERR_INFO valid/overflow differ from the model");
+    ok = false;
+  }
+  if (log.valid && log.logged == 1 && (type != log.type || source != log.source || addr != log.addr)) {
+    fail("ERR_INFO first error differs from the model's type " + std::to_string(log.type) + " source " +
+         std::to_string(log.source));
+    ok = false;
+  }
+  if (count != log.logged) {
+    fail("ERR_COUNT reads " + std::to_string(count) + ", the model logged " + std::to_string(log.logged));
+    ok = false;
+  }
+  uint32_t status = read_reg(BZD_IRQ_STATUS_OFFSET);
+  uint32_t enable = read_reg(BZD_IRQ_EN_OFFSET);
+  std::printf("  IRQ_STATUS   0x%02x  model 0x%02x, IRQ_EN 0x%02x, irq %d\n", status, model.irq_status(), enable,
+              top_->irq);
+  if (status != model.irq_status()) {
+    fail("IRQ_STATUS differs from the model");
+    ok = false;
+  }
+  if (static_cast<bool>(top_->irq) != ((status & enable) != 0)) {
+    fail("irq does not follow IRQ_STATUS and IRQ_EN");
+    ok = false;
+  }
+  return ok;
+}
+
+// Invariants
+
+void Env::line_changed(int core, Addr addr) {
+  (void)core;
+  dirty_blocks_.insert(addr);
+  note_progress();
+}
+
+void Env::check_block(Addr addr) {
+  int writers = 0;
+  int holders = 0;
+  CoreSet cores;
+  for (int core = 0; core < kCores; ++core) {
+    LineState state = caches[core]->state(addr);
+    if (state == LineState::I) continue;
+    ++holders;
+    cores[core] = true;
+    if (state != LineState::S) ++writers;
+  }
+  char text[64];
+  std::snprintf(text, sizeof text, "0x%llx", (unsigned long long)addr);
+  if (writers > 0 && holders > 1) {
+    fail(std::string("block ") + text + " has a writer and " + std::to_string(holders - 1) + " other holders");
+  }
+  BlockRecord rec = model.record(addr);
+  for (int core = 0; core < kCores; ++core) {
+    if (!cores[core]) continue;
+    bool tracked = rec.sharers[core];
+    if (!tracked && !model.awaits(addr, core)) {
+      fail(std::string("core ") + std::to_string(core) + " holds block " + text + " that the directory records as " +
+           rec.str());
+    }
+    if (rec.state == DirState::R && core != rec.owner && !model.awaits(addr, core)) {
+      fail(std::string("block ") + text + " has a region bit for core " + std::to_string(rec.owner) +
+           " while core " + std::to_string(core) + " holds it");
+    }
+  }
+}
+
+void Env::sweep_invariants() {
+  std::set<Addr> blocks;
+  for (const auto& cache : caches) {
+    for (const auto& [addr, state] : cache->lines()) blocks.insert(addr);
+  }
+  for (Addr addr : model.region_blocks()) blocks.insert(addr);
+  for (Addr addr : blocks) check_block(addr);
+}
+
+// Send hostile acknowledgements only from sources the model never awaits, so that each must be rejected
+
+void Env::inject_stray_ack() {
+  if (seen_snoops.empty()) return;
+  const Message& snoop = seen_snoops[static_cast<size_t>(random(0, static_cast<int>(seen_snoops.size()) - 1))];
+  for (int attempt = 0; attempt < 8; ++attempt) {
+    int core = random(0, kCores - 1);
+    if (model.ever_targeted(snoop.tracker, snoop.gen, core)) continue;
+    Message ack;
+    ack.opcode = snoop.opcode == OP_FWDGETS || snoop.opcode == OP_FWDGETM ? OP_FWDACK : OP_INVACK;
+    ack.src = core;
+    ack.dst = knobs.home_id;
+    ack.tracker = snoop.tracker;
+    ack.gen = snoop.gen;
+    ack.addr = snoop.addr;
+    ack.mask = ack.opcode == OP_INVACK ? snoop.mask : 0;
+    ack.data_sent = true;
+    mesh.send(Channel::ResponseIn, ack);
+    return;
+  }
+}
+
+void Env::schedule_duplicate(const Message& ack, int delay) {
+  delayed_.push_back({cycle_ + static_cast<uint64_t>(delay), ack});
+}
+
+}  // namespace bzd
+
+// Decision trace from the bound monitor
+void bzd_trace_event(int parked, int retried, int opcode, int src, int txn, long long addr, int buf_id, int set,
+                     int hit, int stale, int demotion, int evict, int fold, int victim_region, long long victim_addr,
+                     int victim_owner, int victim_mask) {
+  if (!bzd::g_env) return;
+  bzd::Decision d;
+  d.parked = parked;
+  d.retried = retried;
+  d.opcode = opcode;
+  d.src = src;
+  d.txn = txn;
+  d.addr = static_cast<bzd::Addr>(addr);
+  d.buf_id = buf_id;
+  d.set = set;
+  d.hit = hit;
+  d.stale = stale;
+  d.demotion = demotion;
+  d.evict = evict;
+  d.fold = fold;
+  d.victim_region = victim_region;
+  d.victim_addr = static_cast<bzd::Addr>(victim_addr);
+  d.victim_owner = victim_owner;
+  d.victim_mask = static_cast<uint16_t>(victim_mask);
+  bzd::g_env->trace(d);
+}

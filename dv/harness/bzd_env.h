@@ -1,0 +1,350 @@
+// Brazos-DIR top-level harness
+
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <queue>
+#include <random>
+#include <set>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "bzd_ref_model.h"
+
+class Vbzd_top;
+class VerilatedContext;
+
+namespace bzd {
+
+class Env;
+
+extern bool verbose;
+
+// Knobs of one run
+struct Knobs {
+  int home_id = 37;
+  Mode mode;
+
+  // Mesh latency from a base, hops, jitter and per-core extras for skew
+  int mesh_base = 2;
+  int mesh_hop = 1;
+  int mesh_jitter = 4;
+  std::vector<int> extra_to_home = std::vector<int>(kCores, 0);
+  std::vector<int> extra_from_home = std::vector<int>(kCores, 0);
+  std::vector<int> extra_core_to_core = std::vector<int>(kCores, 0);
+
+  // Credits returned by the mesh, a few of them late
+  int credit_delay = 1;
+  double credit_late_rate = 0.0;
+  int credit_late_delay = 40;
+
+  // LLC bank
+  double llc_ready_rate = 1.0;
+  int llc_latency_min = 8;
+  int llc_latency_max = 16;
+
+  // Caches
+  int cache_lines = 12;
+  int cache_outstanding = 2;
+
+  // Hostile messages per issued operation
+  double hostile_rate = 0.0;
+
+  uint64_t watchdog = 20000;
+};
+
+enum class Channel { Request = 0, Snoop, ResponseIn, ResponseOut, Data };
+
+// One mesh between 128 cores and this slice
+class Mesh {
+ public:
+  explicit Mesh(Env& env) : env_(env) {}
+  void send(Channel channel, const Message& msg, int latency_override = -1);
+  void deliver(uint64_t now);
+  int latency(Channel channel, int src, int dst);
+
+  std::deque<Message> request_port;
+  std::deque<Message> response_port;
+  uint64_t in_flight() const { return events_.size(); }
+
+ private:
+  struct Event {
+    uint64_t time;
+    uint64_t seq;
+    Channel channel;
+    Message msg;
+    bool operator>(const Event& other) const {
+      return time != other.time ? time > other.time : seq > other.seq;
+    }
+  };
+  Env& env_;
+  std::priority_queue<Event, std::vector<Event>, std::greater<Event>> events_;
+  std::map<std::tuple<int, int, int>, uint64_t> channel_time_;
+  uint64_t seq_ = 0;
+};
+
+// LLC bank and memory behind this slice
+class LlcBank {
+ public:
+  explicit LlcBank(Env& env) : env_(env) {}
+  void accept(uint64_t now, const LlcCommand& cmd);
+  void step(uint64_t now);
+  BlockData read(Addr addr) const;
+  bool response_valid() const { return !responses_.empty(); }
+  std::pair<int, Addr> response() const { return responses_.front(); }
+  void pop_response() { responses_.pop_front(); }
+  size_t busy() const { return pending_.size() + responses_.size(); }
+  void write_done() { --writes_outstanding_; }
+
+  static BlockData initial(Addr addr);
+
+ private:
+  struct Command {
+    uint64_t time;
+    uint64_t seq;
+    LlcCommand cmd;
+    bool operator>(const Command& other) const {
+      return time != other.time ? time > other.time : seq > other.seq;
+    }
+  };
+  Env& env_;
+  std::unordered_map<Addr, BlockData> memory_;
+  std::priority_queue<Command, std::vector<Command>, std::greater<Command>> pending_;
+  std::unordered_map<Addr, uint64_t> block_time_;
+  uint64_t last_time_ = 0;
+  uint64_t seq_ = 0;
+  uint64_t writes_outstanding_ = 0;
+  std::deque<std::pair<int, Addr>> responses_;
+};
+
+enum class LineState { I, S, E, M };
+
+// Private L2 of one core with its writeback buffer
+class Cache {
+ public:
+  Cache(Env& env, int id) : env_(env), id_(id) {}
+
+  bool busy(Addr addr) const { return misses_by_addr_.count(addr) || writebacks_.count(addr); }
+  int outstanding() const { return static_cast<int>(misses_.size() + puts_.size()); }
+  LineState state(Addr addr) const;
+  bool holds(Addr addr) const { return state(addr) != LineState::I; }
+  const std::unordered_map<Addr, LineState>& lines() const { return states_; }
+
+  // Core operations, which return false while the block is busy
+  bool load(Addr addr, int latency = -1);
+  bool store(Addr addr, int latency = -1);
+  bool evict(Addr addr, int latency = -1);
+  bool evict_any();
+  bool hostile_put(Addr addr, int opcode, int latency = -1);
+  bool hostile_upgrade(Addr addr, int latency = -1);
+
+  void receive(const Message& msg);
+  void check_idle() const;
+  uint64_t completed() const { return completed_; }
+
+ private:
+  struct Miss {
+    int txn = 0;
+    Addr addr = 0;
+    int opcode = 0;
+    bool store = false;
+    int word = 0;
+    uint64_t issued = 0;
+  };
+  struct Writeback {
+    int txn = 0;
+    int opcode = 0;
+    BlockData data{};
+    bool dirty = false;
+    bool hostile = false;
+    uint64_t issued = 0;
+  };
+
+  int new_txn();
+  void send(Channel channel, Message msg, int latency = -1);
+  void set_line(Addr addr, LineState next);
+  void install(Addr addr, LineState next, const BlockData& data);
+  void make_room(Addr keep);
+  void do_store(Addr addr, int word);
+  void snoop(const Message& msg);
+  void fill(const Message& msg, bool grant_only);
+
+  Env& env_;
+  int id_;
+  std::unordered_map<Addr, LineState> states_;
+  std::unordered_map<Addr, BlockData> data_;
+  std::unordered_map<Addr, uint64_t> touched_;
+  std::map<int, Miss> misses_;
+  std::unordered_map<Addr, int> misses_by_addr_;
+  std::map<int, Addr> puts_;
+  std::unordered_map<Addr, Writeback> writebacks_;
+  int next_txn_ = 0;
+  uint64_t completed_ = 0;
+};
+
+// APB requester that runs one access at a time
+class ApbDriver {
+ public:
+  struct Access {
+    bool write = false;
+    uint32_t addr = 0;
+    uint32_t data = 0;
+    std::function<void(uint32_t, bool)> done;
+  };
+  void push(const Access& access) { queue_.push_back(access); }
+  bool idle() const { return queue_.empty() && phase_ == 0; }
+  void drive(Vbzd_top& top);
+  void sample(Vbzd_top& top);
+
+ private:
+  std::deque<Access> queue_;
+  int phase_ = 0;
+};
+
+// Statistics that tests report
+struct Stats {
+  uint64_t accepted = 0;
+  uint64_t decided = 0;
+  uint64_t parked = 0;
+  std::vector<uint64_t> decide_cycles;
+  std::vector<int> lookup_latency;
+  struct FirstFlit {
+    int latency;
+    int busy;
+    Port port;
+  };
+  std::vector<FirstFlit> first_flit;
+  uint64_t flits[5] = {};
+  uint64_t max_completion = 0;
+};
+
+class Env {
+ public:
+  explicit Env(const Knobs& knobs, uint64_t seed, const std::string& name);
+  ~Env();
+
+  // Clock and reset
+  void reset(int cycles = 4);
+  void step();
+  bool run_until(const std::function<bool()>& done, uint64_t limit, const char* what);
+  void run(uint64_t cycles);
+  bool drain(uint64_t limit = 200000);
+  bool wait_ready(uint64_t limit = 2000);
+
+  // Registers
+  uint32_t read_reg(uint32_t offset, bool* error = nullptr);
+  bool write_reg(uint32_t offset, uint32_t value);
+  bool check_registers();
+  bool change_mode(const Mode& next);
+
+  // Failure reporting
+  void fail(const std::string& what);
+  bool failed() const { return failures_ > 0; }
+  int failures() const { return failures_; }
+  void note_progress() { last_progress_ = cycle_; }
+
+  // Invariants
+  void line_changed(int core, Addr addr);
+  void check_block(Addr addr);
+  void sweep_invariants();
+
+  // Traffic helpers
+  Addr address(int set, uint32_t upper, int rbi) const;
+  std::mt19937_64& rng() { return rng_; }
+  int random(int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng_); }
+  bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
+  uint64_t unique_value() { return ++store_counter_; }
+
+  // Hostile acknowledgements
+  void inject_stray_ack();
+  void schedule_duplicate(const Message& ack, int delay);
+
+  // Pieces
+  uint64_t cycle() const { return cycle_; }
+  Knobs knobs;
+  RefModel model;
+  Mesh mesh;
+  LlcBank llc;
+  std::vector<std::unique_ptr<Cache>> caches;
+  ApbDriver apb;
+  Stats stats;
+  std::unordered_map<Addr, BlockData> golden;
+  std::vector<Message> seen_snoops;
+  std::function<void(const Decision&)> decision_hook;
+  std::function<void(const Message&)> snoop_hook;
+
+  // DPI entry
+  void trace(const Decision& decision);
+
+ private:
+  void drive_inputs();
+  void sample_outputs();
+  void process_edge();
+  void check_credit_pins();
+  void finish_cycle();
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vbzd_top> top_;
+  std::string name_;
+  std::mt19937_64 rng_;
+  uint64_t cycle_ = 0;
+  int failures_ = 0;
+  uint64_t last_progress_ = 0;
+  uint64_t store_counter_ = 0;
+  bool in_reset_ = false;
+  uint64_t reset_done_ = 0;
+
+  // Message on each inbound port, sent flit by flit
+  struct Inbound {
+    std::vector<Flit> flits;
+    Message msg;
+    size_t next = 0;
+    bool active = false;
+    uint64_t head_cycle = 0;
+  };
+  Inbound request_in_;
+  Inbound response_in_;
+
+  // Credit returns in flight, per port
+  std::deque<uint64_t> snoop_credit_times_;
+  std::deque<uint64_t> response_credit_times_;
+  int snoop_credits_ = kSnoopCredits;
+  int response_credits_ = kResponseCredits;
+  bool snoop_credit_pin_ = false;
+  bool response_credit_pin_ = false;
+  bool llc_ready_ = true;
+
+  // First cycle the current LLC command was valid
+  bool llc_valid_prev_ = false;
+  uint64_t llc_valid_since_ = 0;
+  uint64_t llc_transfers_ = 0;
+  std::vector<uint64_t> llc_transfer_cycles_;
+
+  // Sampled handshakes of this cycle
+  struct Sample {
+    bool request_in = false;
+    bool response_in = false;
+    bool snoop_out = false;
+    Flit snoop_flit = 0;
+    bool response_out = false;
+    Flit response_flit = 0;
+    bool llc_req = false;
+    LlcCommand llc_cmd;
+    bool llc_rsp = false;
+  } sample_;
+  std::vector<Decision> traces_;
+  std::set<Addr> dirty_blocks_;
+  std::map<std::tuple<int, int, int, Addr>, uint64_t> accept_cycles_;
+  std::set<std::tuple<int, int, int, Addr>> looked_up_;
+  std::vector<std::pair<uint64_t, Message>> delayed_;
+
+ public:
+  bool reset_walk_done() const;
+};
+
+}  // namespace bzd

@@ -1,0 +1,51 @@
+# Top-level tests against the reference model
+
+TOP_HARNESS_CPP := dv/model/bzd_ref_model.cpp dv/harness/bzd_env.cpp dv/harness/bzd_cache.cpp \
+  dv/harness/bzd_tests.cpp
+TOP_HARNESS_SOURCES := -f rtl/bzd_sim.f -f rtl/bzd.f -f rtl/bzd_chk.f dv/harness/bzd_trace_mon.sv
+
+# Compile the generated design without optimization. It builds in about three minutes on two jobs, and the
+# runs are short enough that the slower model does not matter.
+TOP_HARNESS_FLAGS := $(addprefix -CFLAGS ,-std=c++17 -O1 -I$(abspath dv/model) -I$(abspath dv/harness) \
+  -I$(abspath sw/include)) -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+
+# Random loads and stores with hostile messages and backpressure, which also builds the harness
+TESTS += top_random
+
+top_random_TOP := bzd_top
+top_random_SOURCES := $(TOP_HARNESS_SOURCES)
+top_random_CPP := $(TOP_HARNESS_CPP)
+top_random_FLAGS := $(TOP_HARNESS_FLAGS)
+top_random_ARGS := +test=random
+top_random_SEEDS := 1 2 3 4
+
+# Groups that run the harness of top_random, to avoid building the design once per group
+TOP_SHARED_TESTS := top_directed top_perf top_modes top_quiet
+TESTS += $(TOP_SHARED_TESTS)
+
+top_directed_ARGS := +test=directed
+top_perf_ARGS := +test=perf
+top_modes_ARGS := +test=modes
+top_quiet_ARGS := +test=quiet
+top_quiet_SEEDS := 1 2
+
+define top_shared_rule
+$(BUILD)/test/$(1)/$(2)/results: $(BUILD)/test/top_random/$(2)/results FORCE
+	@dv/scripts/run_test $(1) $(3) $$(@D) "$$(call test_seeds,$(1))" "" \
+	  "$(BUILD)/test/top_random/$(2)/obj/sim $$(VERILATOR_RUN_FLAGS) +verilator+seed+{seed} $$($(1)_ARGS)"
+endef
+
+$(foreach test,$(TOP_SHARED_TESTS),$(eval $(call top_shared_rule,$(test),sim,$(SIM_NAME))))
+$(foreach test,$(TOP_SHARED_TESTS),$(eval $(call top_shared_rule,$(test),verilator,verilator)))
+
+# The reference model's own directed cases, plain and with the sanitizers
+TESTS += model_ref
+
+MODEL_REF_BUILD = $(CXX) -std=c++17 -Wall -Wextra -Idv/model dv/model/bzd_ref_model.cpp dv/model/test_ref_model.cpp
+
+$(BUILD)/test/model_ref/sim/results: FORCE
+	@dv/scripts/run_test model_ref c++ $(@D) 1 "$(MODEL_REF_BUILD) -O1 -o $(@D)/test_ref_model" "$(@D)/test_ref_model"
+
+$(BUILD)/test/model_ref/verilator/results: FORCE
+	@dv/scripts/run_test model_ref c++-sanitize $(@D) 1 \
+	  "$(MODEL_REF_BUILD) -O1 -g -fsanitize=address,undefined -o $(@D)/test_ref_model" "$(@D)/test_ref_model"

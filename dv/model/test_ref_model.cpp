@@ -1,0 +1,804 @@
+// Reference model directed tests
+
+#include <cstdio>
+#include <map>
+#include <tuple>
+#include <string>
+#include <vector>
+
+#include "bzd_ref_model.h"
+
+using namespace bzd;
+
+namespace {
+
+constexpr int kHome = 5;
+int g_checks = 0;
+int g_errors = 0;
+
+void check(bool ok, const std::string& what) {
+  ++g_checks;
+  if (!ok) {
+    ++g_errors;
+    std::printf("  FAILED: %s\n", what.c_str());
+  }
+}
+
+// One model with the slice's side played by hand
+struct Bench {
+  RefModel model;
+  std::vector<std::string> failures;
+  uint64_t cycle = 1000;
+  int next_tracker = 0;
+  int force_tracker = -1;
+  int gens[kTrackers] = {};
+  std::map<uint64_t, std::pair<int, int>> txn_binding;
+  std::map<Addr, std::pair<int, int>> addr_binding;
+
+  explicit Bench(Mode mode = Mode{}) : model(kHome, mode) {
+    model.on_failure([this](const std::string& text) { failures.push_back(text); });
+  }
+
+  Addr addr(int set, uint32_t upper, int rbi = 0) const {
+    return make_address(upper, set, kHome, rbi, model.mode().rlog, false);
+  }
+
+  Message request(int opcode, int src, Addr a, int txn) {
+    Message msg;
+    msg.opcode = opcode;
+    msg.src = src;
+    msg.dst = kHome;
+    msg.txn = txn;
+    msg.addr = a;
+    if (opcode == OP_PUTM) {
+      msg.has_data = true;
+      for (int word = 0; word < kBlockWords; ++word) msg.data[word] = (a << 8) + static_cast<uint64_t>(word) + 0x77;
+    }
+    return msg;
+  }
+
+  Decision decision(const Message& msg, int hit) const {
+    Decision d;
+    d.opcode = msg.opcode;
+    d.src = msg.src;
+    d.txn = msg.txn;
+    d.addr = msg.addr;
+    d.set = map_address(msg.addr, model.mode().rlog, false).set;
+    d.hit = hit;
+    return d;
+  }
+
+  // Accept a request and decide it at once
+  Message issue(int opcode, int src, Addr a, int txn, int hit, bool stale = false, bool demotion = false) {
+    Message msg = request(opcode, src, a, txn);
+    model.request(cycle++, msg);
+    Decision d = decision(msg, hit);
+    d.stale = stale;
+    d.demotion = demotion;
+    model.decide(cycle++, d);
+    return msg;
+  }
+
+  // Tracker of a transaction, allocated on its first message with the next generation
+  std::pair<int, int> binding(const Expected& exp) {
+    auto it = txn_binding.find(exp.txn_id);
+    if (it != txn_binding.end()) return it->second;
+    int tracker = force_tracker >= 0 ? force_tracker : next_tracker++ % kTrackers;
+    std::pair<int, int> tg{tracker, gens[tracker]};
+    gens[tracker] = (gens[tracker] + 1) & 0xff;
+    txn_binding[exp.txn_id] = tg;
+    return tg;
+  }
+
+  struct Sent {
+    std::vector<Message> snoops;
+    std::vector<Message> responses;
+    std::vector<LlcCommand> llc;
+  };
+
+  // Play the slice sending every expectation of the model
+  Sent send_all() {
+    Sent sent;
+    for (const auto& exp : model.expectations(Port::Snoop)) {
+      Message msg = exp.msg;
+      std::tie(msg.tracker, msg.gen) = binding(exp);
+      addr_binding[msg.addr] = {msg.tracker, msg.gen};
+      model.snoop_out(cycle++, msg);
+      sent.snoops.push_back(msg);
+    }
+    for (const auto& exp : model.expectations(Port::Response)) {
+      Message msg = exp.msg;
+      if (msg.opcode == OP_GRANTM) {
+        std::tie(msg.tracker, msg.gen) = binding(exp);
+        addr_binding[msg.addr] = {msg.tracker, msg.gen};
+      }
+      model.response_out(cycle++, msg);
+      sent.responses.push_back(msg);
+    }
+    for (const auto& exp : model.expectations(Port::Llc)) {
+      LlcCommand cmd = exp.cmd;
+      if (cmd.op == LLC_READSEND) {
+        std::tie(cmd.tracker, cmd.gen) = binding(exp);
+        addr_binding[cmd.addr] = {cmd.tracker, cmd.gen};
+      }
+      model.llc_request(cycle++, cmd);
+      sent.llc.push_back(cmd);
+    }
+    return sent;
+  }
+
+  Message ack_raw(int opcode, int src, int tracker, int gen, Addr a, uint16_t mask = 0, bool data_sent = false) {
+    Message msg;
+    msg.opcode = opcode;
+    msg.src = src;
+    msg.dst = kHome;
+    msg.tracker = tracker;
+    msg.gen = gen;
+    msg.addr = a;
+    msg.mask = mask;
+    msg.data_sent = data_sent;
+    model.response(cycle++, msg);
+    return msg;
+  }
+
+  Message ack(int opcode, int src, Addr a, uint16_t mask = 0, bool data_sent = false) {
+    auto tg = addr_binding[a];
+    return ack_raw(opcode, src, tg.first, tg.second, a, mask, data_sent);
+  }
+
+  // Answer every snoop that was sent, owners sending their data
+  void answer(const Sent& sent) {
+    for (const auto& msg : sent.snoops) {
+      int opcode = msg.opcode == OP_FWDGETS || msg.opcode == OP_FWDGETM ? OP_FWDACK : OP_INVACK;
+      ack(opcode, msg.dst, msg.addr, msg.mask, true);
+    }
+  }
+
+  // Run a request to completion
+  void serve(int opcode, int src, Addr a, int txn, int hit, bool stale = false, bool demotion = false) {
+    issue(opcode, src, a, txn, hit, stale, demotion);
+    answer(send_all());
+    send_all();
+    if (opcode != OP_PUTS && opcode != OP_PUTE && opcode != OP_PUTM) ack(OP_COMPACK, src, a);
+  }
+
+  size_t count(Port port) const { return model.expectations(port).size(); }
+
+  LlcCommand read_send_like(Addr a, int core) const {
+    LlcCommand cmd;
+    cmd.op = LLC_READSEND;
+    cmd.addr = a;
+    cmd.core = core;
+    cmd.grant = GRANT_M;
+    return cmd;
+  }
+};
+
+bool has_llc(const std::vector<LlcCommand>& cmds, int op, Addr a, int core, int grant) {
+  for (const auto& cmd : cmds) {
+    if (cmd.op == op && cmd.addr == a && (op != LLC_READSEND || (cmd.core == core && cmd.grant == grant))) return true;
+  }
+  return false;
+}
+
+bool has_msg(const std::vector<Message>& msgs, int opcode, int dst, Addr a) {
+  for (const auto& msg : msgs) {
+    if (msg.opcode == opcode && msg.dst == dst && msg.addr == a) return true;
+  }
+  return false;
+}
+
+std::string state(const Bench& bench, Addr a) { return bench.model.record(a).str(); }
+
+// Bring block a to private to the owner, from I or by extension
+void own(Bench& bench, int owner, Addr a, int txn) { bench.serve(OP_GETM, owner, a, txn, HIT_NONE); }
+
+// Add a sharer, demoting or forwarding as the state requires
+void share(Bench& bench, int core, Addr a, int txn) {
+  DirState found = bench.model.record(a).state;
+  int hit = found == DirState::R ? HIT_REGION : found == DirState::I ? HIT_NONE : HIT_BLOCK;
+  bench.serve(OP_GETS, core, a, txn, hit, false, found == DirState::R);
+}
+
+void finish(const char* name, Bench& bench) {
+  check(bench.model.quiet(), std::string(name) + ": model not quiet");
+  for (const auto& text : bench.failures) check(false, std::string(name) + ": model reported " + text);
+  for (const auto& text : bench.model.leftovers()) check(false, std::string(name) + ": " + text);
+  std::printf("%-44s %s\n", name, bench.failures.empty() ? "ok" : "errors");
+}
+
+// GetS
+
+void gets_on_invalid() {
+  Bench bench;
+  Addr a = bench.addr(3, 0x111, 2);
+  bench.issue(OP_GETS, 9, a, 1, HIT_NONE);
+  auto sent = bench.send_all();
+  check(has_llc(sent.llc, LLC_READSEND, a, 9, GRANT_E), "GetS on I sends ReadSend E");
+  check(state(bench, a) == "R{9}", "GetS on I tracks the block as private in a region entry, got " + state(bench, a));
+  check(bench.model.active_transactions() == 1, "GetS keeps its tracker until CompAck");
+  check(bench.model.block_locked(a), "block locked until CompAck");
+  bench.ack(OP_COMPACK, 9, a);
+  check(bench.model.set_occupancy(3) == 1, "one entry in the set");
+  finish("GetS on I", bench);
+}
+
+void gets_on_invalid_plain() {
+  Mode mode;
+  mode.rlog = 0;
+  Bench bench(mode);
+  Addr a = bench.addr(7, 0x5);
+  bench.issue(OP_GETS, 3, a, 1, HIT_NONE);
+  auto sent = bench.send_all();
+  check(has_llc(sent.llc, LLC_READSEND, a, 3, GRANT_E), "plain sparse GetS on I sends ReadSend E");
+  check(state(bench, a) == "EM{3}", "plain sparse mode makes a block entry EM, got " + state(bench, a));
+  bench.ack(OP_COMPACK, 3, a);
+  finish("GetS on I, plain sparse", bench);
+}
+
+void gets_on_shared() {
+  Bench bench;
+  Addr a = bench.addr(3, 0x111, 2);
+  own(bench, 1, a, 1);
+  share(bench, 2, a, 1);
+  check(state(bench, a) == "S{1,2}", "sharers after the forward, got " + state(bench, a));
+  bench.issue(OP_GETS, 3, a, 1, HIT_BLOCK);
+  auto sent = bench.send_all();
+  check(has_llc(sent.llc, LLC_READSEND, a, 3, GRANT_S), "GetS on S sends ReadSend S");
+  check(sent.snoops.empty(), "GetS on S sends no snoop");
+  check(state(bench, a) == "S{1,2,3}", "GetS on S adds the sharer, got " + state(bench, a));
+  bench.ack(OP_COMPACK, 3, a);
+  bench.issue(OP_GETS, 3, a, 2, HIT_BLOCK);
+  sent = bench.send_all();
+  check(has_llc(sent.llc, LLC_READSEND, a, 3, GRANT_S), "GetS from a sharer is served with ReadSend S");
+  check(state(bench, a) == "S{1,2,3}", "GetS from a sharer leaves the sharers");
+  bench.ack(OP_COMPACK, 3, a);
+  check(bench.model.counter(CNT_STALE) == 0, "GetS from a sharer is not stale");
+  finish("GetS on S", bench);
+}
+
+void gets_on_owned_block(bool data_sent) {
+  Mode mode;
+  mode.rlog = 0;
+  Bench bench(mode);
+  Addr a = bench.addr(9, 0x33);
+  own(bench, 4, a, 1);
+  bench.issue(OP_GETS, 6, a, 7, HIT_BLOCK);
+  auto sent = bench.send_all();
+  check(sent.snoops.size() == 1 && sent.snoops[0].opcode == OP_FWDGETS && sent.snoops[0].dst == 4 &&
+            sent.snoops[0].requester == 6 && sent.snoops[0].txn == 7,
+        "GetS on EM{o} sends FwdGetS to o naming the requester");
+  check(sent.llc.empty(), "GetS on EM{o} sends no ReadSend before the FwdAck");
+  check(state(bench, a) == "S{4,6}", "GetS on EM{o} gives S{o,r}, got " + state(bench, a));
+  bench.ack(OP_FWDACK, 4, a, 0, data_sent);
+  auto follow = bench.model.expectations(Port::Llc);
+  if (data_sent) {
+    check(follow.empty(), "FwdAck with data sends nothing more");
+  } else {
+    check(follow.size() == 1 && follow[0].cmd.op == LLC_READSEND && follow[0].cmd.grant == GRANT_S &&
+              follow[0].cmd.core == 6,
+          "FwdAck without data sends ReadSend S to the requester");
+    bench.send_all();
+  }
+  bench.ack(OP_COMPACK, 6, a);
+  finish(data_sent ? "GetS on EM{o}, owner sends data" : "GetS on EM{o}, owner has no data", bench);
+}
+
+void gets_on_region_bit() {
+  Bench bench;
+  Addr a = bench.addr(3, 0x42, 1);
+  Addr other = bench.addr(3, 0x42, 5);
+  own(bench, 8, a, 1);
+  own(bench, 8, other, 2);
+  check(state(bench, other) == "R{8}", "second block extends the region entry");
+  check(bench.model.set_occupancy(3) == 1, "extension uses no new way");
+  bench.issue(OP_GETS, 12, a, 3, HIT_REGION, false, true);
+  auto sent = bench.send_all();
+  check(has_msg(sent.snoops, OP_FWDGETS, 8, a), "GetS on R{o} sends FwdGetS to o");
+  check(state(bench, a) == "S{8,12}", "GetS on R{o} demotes to S{o,r}, got " + state(bench, a));
+  check(state(bench, other) == "R{8}", "the rest of the region stays with its owner");
+  check(bench.model.set_occupancy(3) == 2, "demotion takes a block entry");
+  check(bench.model.counter(CNT_DEMOTE) == 1, "demotion counted");
+  check(bench.model.counter(CNT_REGION) == 1, "region hit counted");
+  bench.ack(OP_COMPACK, 12, a);
+  bench.ack(OP_FWDACK, 8, a, 0, true);
+  finish("GetS on R{o}", bench);
+}
+
+void get_from_owner() {
+  Bench bench;
+  Addr a = bench.addr(3, 0x42, 1);
+  own(bench, 8, a, 1);
+  bench.issue(OP_GETS, 8, a, 2, HIT_REGION, true);
+  auto sent = bench.send_all();
+  check(has_llc(sent.llc, LLC_READSEND, a, 8, GRANT_E), "GetS from the owner gets ReadSend E");
+  bench.ack(OP_COMPACK, 8, a);
+  bench.issue(OP_GETM, 8, a, 3, HIT_REGION, true);
+  sent = bench.send_all();
+  check(has_llc(sent.llc, LLC_READSEND, a, 8, GRANT_M), "GetM from the owner gets ReadSend M");
+  bench.ack(OP_COMPACK, 8, a);
+  check(state(bench, a) == "R{8}", "Get from the owner leaves the state");
+  check(bench.model.counter(CNT_STALE) == 2, "both counted stale");
+  check(bench.model.error_log().type == LOG_STALE_OWNER, "logged as type 9");
+  check((bench.model.irq_status() >> IRQ_STALE) & 1, "stale class set in IRQ_STATUS");
+  finish("GetS and GetM from the owner", bench);
+}
+
+// GetM
+
+void getm_on_shared() {
+  Bench bench;
+  Addr a = bench.addr(5, 0x21, 3);
+  own(bench, 1, a, 1);
+  share(bench, 2, a, 1);
+  share(bench, 3, a, 1);
+  bench.issue(OP_GETM, 2, a, 5, HIT_BLOCK);
+  auto sent = bench.send_all();
+  check(sent.snoops.size() == 2 && has_msg(sent.snoops, OP_INV, 1, a) && has_msg(sent.snoops, OP_INV, 3, a),
+        "GetM on S sends Inv to every sharer but the requester");
+  check(sent.llc.empty(), "ReadSend M waits for the acknowledgements");
+  check(state(bench, a) == "EM{2}", "GetM on S gives EM{r}, got " + state(bench, a));
+  bench.ack(OP_INVACK, 1, a);
+  check(bench.count(Port::Llc) == 0, "one acknowledgement still missing");
+  bench.ack(OP_INVACK, 1, a);
+  check(bench.model.counter(CNT_REJECT) == 1, "duplicate InvAck rejected");
+  check(bench.model.error_log().type == LOG_ACK, "duplicate logged as type 6");
+  bench.ack(OP_INVACK, 4, a);
+  check(bench.model.counter(CNT_REJECT) == 2, "InvAck from a core never snooped rejected");
+  bench.ack(OP_INVACK, 3, a);
+  auto follow = bench.model.expectations(Port::Llc);
+  check(follow.size() == 1 && follow[0].cmd.grant == GRANT_M && follow[0].cmd.core == 2,
+        "last InvAck releases ReadSend M");
+  bench.send_all();
+  bench.ack(OP_COMPACK, 2, a);
+  finish("GetM on S", bench);
+}
+
+void getm_on_owned_block() {
+  Bench bench;
+  Addr a = bench.addr(5, 0x21, 3);
+  Addr b = bench.addr(5, 0x21, 4);
+  own(bench, 1, a, 1);
+  share(bench, 2, a, 1);
+  bench.serve(OP_GETM, 1, a, 4, HIT_BLOCK);
+  check(state(bench, a) == "EM{1}", "block entry EM{1}, got " + state(bench, a));
+  int before = bench.model.set_occupancy(5);
+  bench.issue(OP_GETM, 7, a, 9, HIT_BLOCK);
+  auto sent = bench.send_all();
+  check(has_msg(sent.snoops, OP_FWDGETM, 1, a), "GetM on EM{o} sends FwdGetM to o");
+  check(state(bench, a) == "R{7}", "GetM on EM{o} tracks the block as private to r, got " + state(bench, a));
+  check(bench.model.set_occupancy(5) == before, "the owner's way is reused");
+  bench.ack(OP_FWDACK, 1, a, 0, false);
+  auto follow = bench.model.expectations(Port::Llc);
+  check(follow.size() == 1 && follow[0].cmd.grant == GRANT_M, "FwdAck without data gives ReadSend M");
+  bench.send_all();
+  bench.ack(OP_COMPACK, 7, a);
+  bench.serve(OP_GETM, 7, b, 1, HIT_NONE);
+  check(state(bench, b) == "R{7}" && bench.model.set_occupancy(5) == before, "same-owner extension");
+  finish("GetM on EM{o}", bench);
+}
+
+void getm_on_region_bit() {
+  Bench bench;
+  Addr a = bench.addr(5, 0x99, 0);
+  Addr b = bench.addr(5, 0x99, 1);
+  own(bench, 1, a, 1);
+  own(bench, 1, b, 2);
+  bench.issue(OP_GETM, 2, a, 3, HIT_REGION);
+  auto sent = bench.send_all();
+  check(has_msg(sent.snoops, OP_FWDGETM, 1, a), "GetM on R{o} sends FwdGetM");
+  check(state(bench, a) == "R{2}", "GetM on R{o} gives the block to r's region entry, got " + state(bench, a));
+  check(state(bench, b) == "R{1}", "o keeps the rest of the region");
+  check(bench.model.counter(CNT_DEMOTE) == 0, "GetM is no demotion");
+  bench.ack(OP_COMPACK, 2, a);
+  check(bench.model.active_transactions() == 1, "tracker waits for the FwdAck after an early CompAck");
+  bench.ack(OP_FWDACK, 1, a, 0, true);
+  check(bench.model.cover(COV_COMPACK_FIRST) == 1, "CompAck-first cover point");
+  finish("GetM on R{o}, CompAck first", bench);
+}
+
+// Upgrade
+
+void upgrade_cases() {
+  Bench bench;
+  Addr a = bench.addr(6, 0x7, 2);
+  own(bench, 1, a, 1);
+  share(bench, 2, a, 1);
+  bench.issue(OP_UPGRADE, 2, a, 3, HIT_BLOCK);
+  auto sent = bench.send_all();
+  check(has_msg(sent.snoops, OP_INV, 1, a) && sent.responses.empty(), "Upgrade sends Inv first");
+  bench.ack(OP_INVACK, 1, a);
+  auto follow = bench.model.expectations(Port::Response);
+  check(follow.size() == 1 && follow[0].msg.opcode == OP_GRANTM && follow[0].msg.dst == 2, "then GrantM");
+  sent = bench.send_all();
+  check(sent.responses.size() == 1 && sent.responses[0].grant == GRANT_M, "GrantM carries grant M");
+  bench.ack(OP_COMPACK, 2, a);
+  check(state(bench, a) == "EM{2}", "Upgrade gives EM{r}, got " + state(bench, a));
+
+  // Upgrade from a core that is no longer a sharer
+  bench.issue(OP_UPGRADE, 1, a, 4, HIT_BLOCK, true);
+  sent = bench.send_all();
+  check(has_msg(sent.snoops, OP_FWDGETM, 2, a), "stale Upgrade is served as GetM");
+  bench.ack(OP_FWDACK, 2, a, 0, true);
+  bench.ack(OP_COMPACK, 1, a);
+  check(bench.model.counter(CNT_STALE) == 1 && bench.model.error_log().type == LOG_STALE_UPGRADE,
+        "stale Upgrade counted as type 8");
+  check(state(bench, a) == "R{1}", "stale Upgrade ends as GetM, got " + state(bench, a));
+  finish("Upgrade", bench);
+}
+
+void upgrade_sole_sharer() {
+  Mode mode;
+  mode.rlog = 0;
+  Bench bench(mode);
+  Addr a = bench.addr(6, 0x7);
+  own(bench, 1, a, 1);
+  share(bench, 2, a, 1);
+  bench.serve(OP_PUTS, 1, a, 2, HIT_BLOCK);
+  check(state(bench, a) == "S{2}", "PutS removes the sharer, got " + state(bench, a));
+  bench.issue(OP_UPGRADE, 2, a, 3, HIT_BLOCK);
+  check(bench.count(Port::Response) == 1, "Upgrade with no other sharer gets GrantM at once");
+  bench.send_all();
+  bench.ack(OP_COMPACK, 2, a);
+  finish("Upgrade from the only sharer", bench);
+}
+
+// Puts
+
+void put_cases() {
+  Bench bench;
+  Addr a = bench.addr(4, 0x50, 0);
+  Addr b = bench.addr(4, 0x50, 1);
+  own(bench, 3, a, 1);
+  own(bench, 3, b, 2);
+  Message putm = bench.issue(OP_PUTM, 3, a, 3, HIT_REGION);
+  auto sent = bench.send_all();
+  check(has_llc(sent.llc, LLC_WRITE, a, 0, 0) && sent.llc[0].data == putm.data, "PutM writes its data to the LLC");
+  check(has_msg(sent.responses, OP_PUTACK, 3, a), "PutM gets PutAck");
+  check(state(bench, a) == "I" && state(bench, b) == "R{3}", "PutM clears the region bit");
+  bench.issue(OP_PUTE, 3, b, 4, HIT_REGION);
+  sent = bench.send_all();
+  check(sent.llc.empty() && has_msg(sent.responses, OP_PUTACK, 3, b), "PutE gets PutAck only");
+  check(bench.model.set_occupancy(4) == 0, "the empty region entry is freed");
+  check(bench.model.counter(CNT_STALE) == 0, "matching Puts are not stale");
+
+  // Puts that do not match
+  own(bench, 3, a, 5);
+  share(bench, 4, a, 1);
+  check(state(bench, a) == "S{3,4}", "shared by 3 and 4");
+  bench.issue(OP_PUTM, 4, a, 6, HIT_BLOCK, true);
+  sent = bench.send_all();
+  check(sent.llc.empty() && has_msg(sent.responses, OP_PUTACK, 4, a), "PutM from a sharer is acknowledged, data dropped");
+  bench.issue(OP_PUTE, 3, a, 7, HIT_BLOCK, true);
+  bench.send_all();
+  bench.issue(OP_PUTS, 9, a, 8, HIT_BLOCK, true);
+  bench.send_all();
+  check(state(bench, a) == "S{3,4}", "non-matching Puts change nothing, got " + state(bench, a));
+  check(bench.model.counter(CNT_STALE) == 3, "three stale Puts");
+  check(bench.model.error_log().type == LOG_STALE_PUT && bench.model.error_log().source == 4,
+        "first stale Put logged as type 7 with its source");
+  bench.issue(OP_PUTS, 4, a, 9, HIT_BLOCK);
+  bench.issue(OP_PUTS, 3, a, 10, HIT_BLOCK);
+  bench.send_all();
+  check(state(bench, a) == "I" && bench.model.set_occupancy(4) == 0, "last PutS frees the entry");
+  finish("Puts", bench);
+}
+
+// Evictions and folds
+
+void region_victim() {
+  Bench bench;
+  int set = 11;
+  for (int way = 0; way < kWays; ++way) own(bench, way, bench.addr(set, 0x100 + way, 0), 1);
+  own(bench, 0, bench.addr(set, 0x100, 3), 2);
+  check(bench.model.set_occupancy(set) == kWays, "set full");
+  Addr a = bench.addr(set, 0x300, 0);
+  Message msg = bench.request(OP_GETS, 40, a, 1);
+  bench.model.request(bench.cycle++, msg);
+  Decision d = bench.decision(msg, HIT_NONE);
+  d.evict = true;
+  d.victim_region = true;
+  d.victim_addr = bench.addr(set, 0x100, 0);
+  d.victim_owner = 0;
+  d.victim_mask = static_cast<uint16_t>(0x9 << (d.victim_addr & 15));
+  bench.model.decide(bench.cycle++, d);
+  auto snoops = bench.model.expectations(Port::Snoop);
+  check(snoops.size() == 2, "one BackInv per present block");
+  check(snoops.size() == 2 && snoops[0].msg.addr == d.victim_addr && snoops[1].msg.addr == d.victim_addr,
+        "BackInvs name the region's first block");
+  check(bench.model.counter(CNT_DIRINV) == 2, "both counted as directory-induced");
+  check(state(bench, d.victim_addr) == "I", "the victim leaves the directory at the decision");
+  check(bench.model.block_locked(bench.addr(set, 0x100, 7)), "the whole region is locked");
+
+  // Paced BackInvs, the second one too early
+  int tracker = 30;
+  Message first = snoops[0].msg;
+  first.tracker = tracker;
+  bench.model.snoop_out(bench.cycle, first);
+  Message second = snoops[1].msg;
+  second.tracker = tracker;
+  bench.model.snoop_out(bench.cycle + 3, second);
+  check(bench.failures.size() == 1 && bench.failures[0].find("PACE") != std::string::npos,
+        "BackInvs closer than PACE are caught");
+  bench.failures.clear();
+  bench.cycle += 4;
+  auto rest = bench.send_all();
+  check(has_llc(rest.llc, LLC_READSEND, a, 40, GRANT_E), "the request itself is served");
+  bench.ack(OP_COMPACK, 40, a);
+  BlockData dirty{};
+  dirty[0] = 0xd1;
+  Message wb;
+  wb.opcode = OP_WBDATA;
+  wb.src = 0;
+  wb.tracker = tracker;
+  wb.addr = bench.addr(set, 0x100, 3);
+  wb.has_data = true;
+  wb.data = dirty;
+  bench.model.response(bench.cycle++, wb);
+  auto writes = bench.model.expectations(Port::Llc);
+  check(writes.size() == 1 && writes[0].cmd.op == LLC_WRITE && writes[0].cmd.data == dirty, "WbData becomes a Write");
+  bench.send_all();
+  bench.ack_raw(OP_INVACK, 0, tracker, 0, d.victim_addr, first.mask);
+  check(bench.model.block_locked(d.victim_addr), "region stays locked until the last block");
+  bench.ack_raw(OP_INVACK, 0, tracker, 0, d.victim_addr, second.mask);
+  check(!bench.model.block_locked(d.victim_addr), "lock released after the last InvAck");
+  finish("region victim with paced BackInvs", bench);
+}
+
+// Core 1 holds a region entry and a block entry EM{1} in the same region of a full set
+Addr foldable_set(Bench& bench, int set) {
+  Addr base = bench.addr(set, 0x200, 0);
+  Addr blk = bench.addr(set, 0x200, 2);
+  own(bench, 1, base, 1);
+  share(bench, 2, blk, 1);
+  share(bench, 3, blk, 1);
+  check(state(bench, blk) == "S{2,3}", "block entry S{2,3}, got " + state(bench, blk));
+  bench.serve(OP_GETM, 1, blk, 2, HIT_BLOCK);
+  check(state(bench, blk) == "EM{1}", "block entry EM{1}, got " + state(bench, blk));
+  for (int way = bench.model.set_occupancy(set); way < kWays; ++way) {
+    own(bench, 20 + way, bench.addr(set, 0x400 + way, 0), 1);
+  }
+  check(bench.model.set_occupancy(set) == kWays, "set full");
+  return blk;
+}
+
+void fold_victim() {
+  Bench bench;
+  int set = 12;
+  Addr blk = foldable_set(bench, set);
+  Addr a = bench.addr(set, 0x500, 0);
+  Message msg = bench.request(OP_GETM, 50, a, 1);
+  bench.model.request(bench.cycle++, msg);
+  Decision d = bench.decision(msg, HIT_NONE);
+  d.fold = true;
+  d.victim_addr = blk;
+  d.victim_owner = 1;
+  bench.model.decide(bench.cycle++, d);
+  check(bench.count(Port::Snoop) == 0, "a fold sends no message");
+  check(state(bench, blk) == "R{1}", "folded block is a region bit again, got " + state(bench, blk));
+  check(bench.model.counter(CNT_MERGE) == 1, "fold counted as a merge");
+  bench.send_all();
+  bench.ack(OP_COMPACK, 50, a);
+  finish("fold of a block victim", bench);
+}
+
+void evict_instead_of_fold_is_caught() {
+  Bench bench;
+  int set = 12;
+  Addr blk = foldable_set(bench, set);
+  Message msg = bench.request(OP_GETS, 50, bench.addr(set, 0x500, 0), 1);
+  bench.model.request(bench.cycle++, msg);
+  Decision d = bench.decision(msg, HIT_NONE);
+  d.evict = true;
+  d.victim_addr = blk;
+  d.victim_owner = 1;
+  bench.model.decide(bench.cycle++, d);
+  check(bench.failures.size() == 1 && bench.failures[0].find("folds") != std::string::npos,
+        "evicting a foldable victim is caught");
+  std::printf("%-44s %s\n", "evict where a fold is due", "ok");
+}
+
+void lazy_merge_off_evicts() {
+  Mode mode;
+  mode.lazy = false;
+  Bench bench(mode);
+  int set = 12;
+  Addr blk = foldable_set(bench, set);
+  Addr a = bench.addr(set, 0x500, 0);
+  Message msg = bench.request(OP_GETS, 50, a, 1);
+  bench.model.request(bench.cycle++, msg);
+  Decision d = bench.decision(msg, HIT_NONE);
+  d.evict = true;
+  d.victim_addr = blk;
+  d.victim_owner = 1;
+  bench.model.decide(bench.cycle++, d);
+  auto snoops = bench.model.expectations(Port::Snoop);
+  check(snoops.size() == 1 && snoops[0].msg.opcode == OP_BACKINV && snoops[0].msg.dst == 1 &&
+            snoops[0].msg.addr == blk && snoops[0].msg.mask == block_bit(blk),
+        "with lazy merge off the block victim EM{o} gets one BackInv with its bit");
+  check(bench.model.counter(CNT_MERGE) == 0, "no merge");
+  bench.send_all();
+  bench.ack(OP_INVACK, 1, blk, block_bit(blk));
+  bench.ack(OP_COMPACK, 50, a);
+  finish("lazy merge off evicts the block victim", bench);
+}
+
+// Checks that must fire
+
+void negative_cases() {
+  {
+    Bench bench;
+    Addr a = bench.addr(2, 0x10, 0);
+    Message first = bench.request(OP_GETS, 1, a, 1);
+    Message second = bench.request(OP_GETS, 2, a, 1);
+    bench.model.request(bench.cycle++, first);
+    bench.model.request(bench.cycle++, second);
+    bench.model.decide(bench.cycle++, bench.decision(second, HIT_NONE));
+    check(!bench.failures.empty() && bench.failures[0].find("ahead of the older") != std::string::npos,
+          "out-of-order decision for one block is caught");
+  }
+  {
+    Bench bench;
+    Addr a = bench.addr(2, 0x10, 0);
+    own(bench, 1, a, 1);
+    Message msg = bench.request(OP_GETM, 2, bench.addr(2, 0x11, 0), 1);
+    bench.model.request(bench.cycle++, msg);
+    Decision d = bench.decision(msg, HIT_NONE);
+    d.evict = true;
+    d.victim_region = true;
+    d.victim_addr = a;
+    d.victim_owner = 1;
+    d.victim_mask = block_bit(a);
+    bench.model.decide(bench.cycle++, d);
+    check(!bench.failures.empty() && bench.failures[0].find("free ways") != std::string::npos,
+          "eviction with free ways is caught");
+  }
+  {
+    Bench bench;
+    Addr a = bench.addr(2, 0x10, 0);
+    own(bench, 1, a, 1);
+    share(bench, 2, a, 1);
+    bench.issue(OP_GETM, 3, a, 2, HIT_BLOCK);
+    bench.model.llc_request(bench.cycle++, bench.read_send_like(a, 3));
+    check(!bench.failures.empty() && bench.failures[0].find("unexpected LLC") != std::string::npos,
+          "ReadSend M before the InvAcks is caught");
+  }
+  {
+    Bench bench;
+    Addr a = bench.addr(2, 0x10, 0);
+    own(bench, 1, a, 1);
+    bench.issue(OP_GETS, 2, a, 5, HIT_REGION, false, false);
+    check(!bench.failures.empty() && bench.failures[0].find("demotion") != std::string::npos,
+          "missing demotion flag is caught");
+  }
+  {
+    Bench bench;
+    Addr a = bench.addr(2, 0x10, 0);
+    Addr b = bench.addr(2, 0x20, 0);
+    bench.force_tracker = 9;
+    bench.serve(OP_GETS, 1, a, 1, HIT_NONE);
+    bench.issue(OP_GETS, 1, b, 2, HIT_NONE);
+    LlcCommand cmd = bench.model.expectations(Port::Llc)[0].cmd;
+    cmd.tracker = 9;
+    cmd.gen = 5;
+    bench.model.llc_request(bench.cycle++, cmd);
+    check(!bench.failures.empty() && bench.failures[0].find("increment of one") != std::string::npos,
+          "a tracker generation that skips is caught");
+  }
+  {
+    Bench bench;
+    Addr a = bench.addr(2, 0x10, 0);
+    own(bench, 1, a, 2);
+    bench.issue(OP_PUTM, 1, a, 3, HIT_REGION);
+    bench.issue(OP_GETS, 2, a, 1, HIT_NONE);
+    auto exp = bench.model.expectations(Port::Llc);
+    LlcCommand read = exp[1].cmd;
+    read.tracker = 20;
+    bench.model.llc_request(bench.cycle++, read);
+    check(!bench.failures.empty() && bench.failures[0].find("overtook") != std::string::npos,
+          "ReadSend overtaking the Write of the same block is caught");
+  }
+  {
+    Bench bench;
+    Addr a = bench.addr(2, 0x10, 0);
+    own(bench, 1, a, 2);
+    bench.issue(OP_GETM, 2, a, 3, HIT_REGION);
+    bench.issue(OP_GETS, 3, a, 1, HIT_REGION);
+    check(!bench.failures.empty() && bench.failures[0].find("locked") != std::string::npos,
+          "a decision on a locked block is caught");
+  }
+  std::printf("%-44s %s\n", "checks that must fire", "ok");
+}
+
+// Ingress screening
+
+void ingress_cases() {
+  Bench bench;
+  Message wrong_home = bench.request(OP_GETS, 1, make_address(0x10, 2, kHome + 1, 0, 3, false), 4);
+  bench.model.request(bench.cycle++, wrong_home);
+  auto err = bench.model.expectations(Port::Response);
+  check(err.size() == 1 && err[0].msg.opcode == OP_ERROR && err[0].msg.err_code == ERRC_HOME && err[0].msg.txn == 4,
+        "address of another home gets Error (3)");
+  bench.send_all();
+  Message reserved = bench.request(7, 2, bench.addr(2, 0x10), 5);
+  bench.model.request(bench.cycle++, reserved);
+  Message wrong_class = bench.request(OP_INVACK, 3, bench.addr(2, 0x10), 6);
+  bench.model.request(bench.cycle++, wrong_class);
+  err = bench.model.expectations(Port::Response);
+  check(err.size() == 2 && err[0].msg.err_code == ERRC_RESERVED && err[1].msg.err_code == ERRC_CLASS,
+        "reserved opcode and wrong class get Error (1) and (2)");
+  bench.send_all();
+  Message out_of_range = bench.request(OP_GETS, 200, bench.addr(2, 0x10), 7);
+  bench.model.request(bench.cycle++, out_of_range);
+  check(bench.count(Port::Response) == 0, "requester out of range is dropped");
+  check(bench.model.counter(CNT_REJECT) == 4, "four rejected messages");
+  check(bench.model.error_log().type == LOG_HOME && bench.model.error_log().logged == 4,
+        "first error kept, later ones counted");
+  check((bench.model.irq_status() & 1) == 1, "rejected class set in IRQ_STATUS");
+  finish("ingress screening", bench);
+}
+
+// Tracker reuse and generation screening
+
+void generation_screening() {
+  Bench bench;
+  Addr a = bench.addr(8, 0x10, 0);
+  own(bench, 1, a, 1);
+  share(bench, 2, a, 1);
+  bench.force_tracker = 5;
+  bench.issue(OP_GETM, 3, a, 2, HIT_BLOCK);
+  bench.send_all();
+  auto first_use = bench.addr_binding[a];
+  bench.ack(OP_INVACK, 1, a);
+  bench.ack(OP_INVACK, 2, a);
+  bench.send_all();
+  bench.ack(OP_COMPACK, 3, a);
+  bench.force_tracker = -1;
+  share(bench, 1, a, 2);
+  bench.force_tracker = 5;
+  bench.issue(OP_GETM, 2, a, 3, HIT_BLOCK);
+  bench.send_all();
+  auto second_use = bench.addr_binding[a];
+  check(second_use.first == 5 && second_use.second == ((first_use.second + 1) & 0xff), "tracker 5 reused");
+
+  // A late duplicate from the previous use of tracker 5
+  bench.ack_raw(OP_INVACK, 1, 5, first_use.second, a);
+  bench.ack_raw(OP_FWDACK, 1, 5, second_use.second, a);
+  check(bench.model.counter(CNT_REJECT) == 2, "acks of an earlier generation or of the wrong kind are rejected");
+  check(bench.count(Port::Llc) == 0, "and do not release the follow-up");
+  bench.ack(OP_INVACK, 3, a);
+  bench.ack(OP_INVACK, 1, a);
+  check(bench.count(Port::Llc) == 1, "the right acks do");
+  bench.send_all();
+  bench.ack(OP_COMPACK, 2, a);
+  finish("generation screening", bench);
+}
+
+}  // namespace
+
+int main() {
+  std::printf("reference model tests\n");
+  gets_on_invalid();
+  gets_on_invalid_plain();
+  gets_on_shared();
+  gets_on_owned_block(true);
+  gets_on_owned_block(false);
+  gets_on_region_bit();
+  get_from_owner();
+  getm_on_shared();
+  getm_on_owned_block();
+  getm_on_region_bit();
+  upgrade_cases();
+  upgrade_sole_sharer();
+  put_cases();
+  region_victim();
+  fold_victim();
+  evict_instead_of_fold_is_caught();
+  lazy_merge_off_evicts();
+  negative_cases();
+  ingress_cases();
+  generation_screening();
+  std::printf("%d checks, %d failed\n", g_checks, g_errors);
+  std::printf("TEST %s\n", g_errors ? "FAILED" : "PASSED");
+  return g_errors ? 1 : 0;
+}
