@@ -256,7 +256,8 @@ Notes on the table:
   crossed the FwdGetS that made its sender a sharer leaves a phantom sharer.
   That is safe and costs one extra Inv later.
 * Requests from a recorded sharer are served normally (GetS from a sharer gets
-  ReadSend S and the sharer set is unchanged).
+  ReadSend S and the sharer set is unchanged, and an Upgrade from a recorded
+  sharer gets GrantM whether or not the core still holds the block).
 * A GetS or GetM from the recorded owner cannot occur in legal traffic, since a
   core's requests for one block arrive in order. It is answered with a
   ReadSend of E or M and logged as stale (type 9).
@@ -325,7 +326,8 @@ The slice relies on the following behaviour of each private cache.
 Evictions and folds
 -------------------
 
-A request that needs a new entry takes the first invalid way of the set.
+A request that needs a new entry takes a way that its own decision frees (a
+region entry whose last bit it clears), else the first invalid way of the set.
 Otherwise the slice chooses a victim among the valid ways that no tracker has
 locked and that the same decision does not touch (pseudo-LRU order, which is
 not part of this interface). If every such way is locked, the request waits
@@ -343,6 +345,13 @@ until a tracker of that set retires.
   one bit in its mask, at most one every N cycles for that victim (N from the
   PACE register). The whole region is locked until the acknowledgement of the
   last block, and every WbData is written to the LLC.
+
+A request tracker locks its block and the ways of the entries that its
+decision involved (the hit entry and the new or extended entry). An eviction or
+recovery tracker locks its block or its whole region. A lookup samples the
+locks two cycles after it issues, so a decision made up to three cycles after a
+tracker retired can still see that tracker's lock and take the conservative
+choice (wait, or evict instead of folding).
 
 An evicted entry leaves the directory at the decision, so the block or region
 reads as I from then on, behind the lock. Every Inv and BackInv sent for an
@@ -530,7 +539,7 @@ Performance
 ================================ ======================================================
 Item                             Value
 ================================ ======================================================
-Lookup                           5 cycles
+Lookup                           5 cycles, from issue (S1) to decision (S5)
 Request to first outbound flit   at most 8 cycles from the cycle request in accepts a
                                  one-flit request to the cycle its first message is
                                  valid on a free port
@@ -540,3 +549,6 @@ Throughput                       one request per cycle for conflict-free traffic
 Storm                            every accepted request completes within 4,000 cycles
                                  when acknowledgements return within 200
 ================================ ======================================================
+
+Tracker occupancy is the number of cycles from a tracker's allocation at the
+decision to its retirement after the last acknowledgement and the CompAck.
