@@ -24,23 +24,43 @@ synth_lint = set -o pipefail; gatesyn lint --top $(1) --rules chip --no-latches 
 # sets the time unit (ps), and the macro libraries (ns) follow.
 FLOW_HOME ?= /opt/orfs/flow
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
-SYNTH_CELL_LIBS := \
-  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
-  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
-  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
-  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+asap7_cell_libs = \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_$(1)_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_$(1)_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_$(1)_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_$(1)_nldm_220123.lib \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_$(1)_nldm_211120.lib.gz
+SYNTH_CELL_LIBS := $(call asap7_cell_libs,SS)
+SYNTH_HOLD_CELL_LIBS := $(call asap7_cell_libs,FF)
 SYNTH_MACRO_LIBS := \
   $(ASAP7_LIB_DIR)/fakeram7_256x256.lib \
   $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# $(call synth_run,TOP,SDC,NETLIST,SOURCES AND FLAGS)
-synth_run = gatesyn --top $(1) $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib)) \
-  $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') --sdc $(2) --threads $(JOBS) \
-  --same-polarity -o $(3) $(4)
+# Build goal: balanced for the netlist that goes to layout, speed to rank paths by their real margin
+SYNTH_GOAL ?= balanced
 
-SYNTH_INPUTS := $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
+# Units kept as modules of their own, as instance=module
+SYNTH_UNITS := u_ingress=bzd_ingress u_dirarray=bzd_dirarray u_lookup=bzd_lookup \
+  u_tracker=bzd_tracker u_protocol=bzd_protocol u_evict=bzd_evict u_csr=bzd_csr
+
+# Way banks are 16 ways of 4 banks, and the pseudo-LRU array takes two register-file macros
+SYNTH_MACROS := fakeram7_256x256=64 fakeregfile_128x64=2
+
+SYNTH_SCRIPTS := tools/synth.sh tools/synth.tcl tools/hold.tcl tools/synth_check.py
+
+# $(call synth_run,TOP,SDC,NETLIST,SOURCES AND FLAGS) synthesizes with gatesyn, times hold with
+# laypnr at the fast corner and checks the reports beside the netlist
+synth_run = tools/synth.sh --top $(1) --sdc $(2) --netlist $(3) --goal $(SYNTH_GOAL) --threads $(JOBS) \
+  --units '$(SYNTH_UNITS)' --libs '$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)' \
+  --hold-libs '$(SYNTH_HOLD_CELL_LIBS) $(SYNTH_MACRO_LIBS)' --dont-use '$(SYNTH_DONT_USE)' \
+  --macros '$(SYNTH_MACROS)' -- $(4)
+
+SYNTH_INPUTS := $(SYNTH_CELL_LIBS) $(SYNTH_HOLD_CELL_LIBS) $(SYNTH_MACRO_LIBS) $(SYNTH_SCRIPTS)
+
+# Check the reports of the last synthesis run again, without running it
+synth-check:
+	@python3 tools/synth_check.py --dir $(SYNTH_DIR) --units '$(SYNTH_UNITS)' --macros '$(SYNTH_MACROS)'
 
 # Tools that the flow needs on PATH
 TEAM_TOOLS := gatesyn laypnr poppy eqcheck
@@ -51,4 +71,4 @@ tool-versions:
 	  printf '%-8s %s\n' $$tool "$$($$tool --version 2>&1 | head -n 1)"; \
 	done
 
-.PHONY: tool-versions
+.PHONY: tool-versions synth-check
