@@ -75,9 +75,10 @@ rq_hit       A retry entry older than the lookup holds the key's block or region
              entry is ready or in flight.
 ============ ==================================================================================
 
-The block and region results assume that no two active trackers hold one block
-and that region locks do not overlap, which the pipeline guarantees and the
-checker asserts.
+No two active trackers without a region lock hold one block. Several region
+victims of one region, one per owner, can be active together, and
+``reg_wait`` then names the lowest-numbered of them. The lookup waits on that
+one and finds the next when it retries.
 
 Acknowledgement screening
 -------------------------
@@ -130,10 +131,13 @@ Retirement
 
 A tracker is finished when its count is zero, no CompAck is due, and no
 follow-up is owed or waiting in an output register. One finished tracker
-retires per cycle, chosen round robin. Every tracker needs at least one
-accepted message on response in, so one retirement per cycle keeps up with
-response in. The retirement is broadcast to the retry queue in the next cycle
-with the tracker's id, generation and set.
+retires per cycle, chosen round robin from the tracker after the last one
+retired. A tracker retires in the cycle after its last acknowledgement or
+follow-up at the earliest, and its id can be allocated in the cycle after
+that. Every tracker
+needs at least one accepted message on response in, so one retirement per cycle
+keeps up with response in. The retirement is broadcast to the retry queue in
+the next cycle with the tracker's id, generation and set.
 
 Retry queue
 -----------
@@ -181,8 +185,8 @@ Checkers
 ``bzd_tracker_chk`` is bound to ``bzd_tracker`` and ``bzd_retry_queue_chk`` to
 ``bzd_retry_queue``. They assert the following.
 
-* No two active trackers without a region lock hold one block, and no two
-  active region locks overlap.
+* No two active trackers without a region lock hold one block, and two active
+  region locks overlap only when both are region victims of different owners.
 * An allocation takes only inactive ids, slot 1 only with slot 0, and never more
   trackers than are free. Its count equals the population of its pending bitmap.
 * For every active tracker, the count equals the population of the pending

@@ -1,0 +1,176 @@
+// Acknowledgement screening
+
+module bzd_tracker_screen
+  import bzd_pkg::*;
+  import bzd_tracker_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Response-in events
+    input  logic     ack_valid,
+    input  bzd_ack_t ack,
+    output logic     ack_ready,
+    output logic     ack_accept,
+
+    // Tracker state
+    input logic           [NUM_TRACKERS-1:0] active,
+    input logic           [       GEN_W-1:0] gen        [NUM_TRACKERS],
+    input bzd_trk_alloc_t                    trk        [NUM_TRACKERS],
+    input logic           [NUM_TRACKERS-1:0] compack_due,
+
+    // Update of the addressed tracker
+    output logic                    update_valid,
+    output logic [       TRK_W-1:0] update_tid,
+    output logic                    update_core_clear,
+    output logic [      CORE_W-1:0] update_core,
+    output logic                    update_block_clear,
+    output logic [GROUP_BLOCKS-1:0] update_block_mask,
+    output logic                    update_count,
+    output logic                    update_compack,
+    output logic                    update_fwdack,
+    output logic                    update_data_sent,
+
+    // Rejections
+    output bzd_events_t ev,
+    output logic        log_valid,
+    output bzd_elog_t   log
+);
+
+  bzd_trk_kind_e                    entry_kind;
+  logic          [     BADDR_W-1:0] entry_addr;
+  logic                             entry_region_lock;
+  logic          [      RLOG_W-1:0] entry_rlog;
+  logic          [      CORE_W-1:0] entry_requester;
+  bzd_follow_e                      entry_follow;
+  logic          [   NUM_CORES-1:0] entry_cores;
+  logic          [GROUP_BLOCKS-1:0] entry_blocks;
+  logic                             entry_live;
+  logic                             core_pending;
+  logic                             is_owner;
+  logic                             is_request;
+  logic                             is_forward;
+  logic                             is_region_victim;
+  logic                             addr_block;
+  logic                             addr_region;
+  logic                             addr_group;
+  logic          [GROUP_BLOCKS-1:0] own_bit;
+  logic          [GROUP_BLOCKS-1:0] region_mask;
+  logic                             mask_as_sent;
+  logic                             mask_one_pending;
+  logic                             wb_block_pending;
+  logic                             take_invack;
+  logic                             take_region_invack;
+  logic                             take_forward;
+  logic                             take_wbdata;
+  logic                             take_region_wbdata;
+  logic                             take_compack;
+  logic                             valid_in;
+  logic                             reject;
+
+  // Hold ready low until the first cycle after reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) ack_ready <= 1'b0;
+    else ack_ready <= 1'b1;
+  end
+
+  assign valid_in = ack_valid && ack_ready;
+
+  // Read the addressed tracker
+  assign entry_kind = bzd_trk_kind_e'(trk[ack.tracker].kind);
+  assign entry_addr = trk[ack.tracker].addr;
+  assign entry_region_lock = trk[ack.tracker].region_lock;
+  assign entry_rlog = trk[ack.tracker].rlog;
+  assign entry_requester = trk[ack.tracker].requester;
+  assign entry_follow = bzd_follow_e'(trk[ack.tracker].follow);
+  assign entry_cores = trk[ack.tracker].pending_cores;
+  assign entry_blocks = trk[ack.tracker].pending_blocks;
+  assign entry_live = active[ack.tracker] && (gen[ack.tracker] == ack.gen);
+  assign core_pending = entry_cores[ack.src];
+  assign is_owner = (ack.src == entry_requester);
+  assign is_request = (entry_kind == TRK_REQ);
+  assign is_forward = is_request && (entry_follow == FOLLOW_FWD);
+  assign is_region_victim = (entry_kind == TRK_EVICT_REGION);
+
+  // Compare addresses
+  assign addr_group = (ack.addr[BADDR_W-1:BLOCK_INDEX_W] == entry_addr[BADDR_W-1:BLOCK_INDEX_W]);
+  assign addr_block = (ack.addr == entry_addr);
+  assign addr_region = bzd_region_hit(ack.addr, entry_addr, bzd_region_care(entry_rlog));
+
+  // Rebuild the mask that the snoop carried
+  assign own_bit = GROUP_BLOCKS'(1) << entry_addr[BLOCK_INDEX_W-1:0];
+  assign region_mask = bzd_region_mask(entry_addr, entry_rlog);
+
+  always_comb begin
+    case (entry_kind)
+      TRK_EVICT_BLOCK: mask_as_sent = (ack.mask == '0) || (ack.mask == own_bit);
+      TRK_RECOVER: mask_as_sent = (ack.mask == (entry_region_lock ? region_mask : own_bit));
+      default: mask_as_sent = (ack.mask == '0);
+    endcase
+  end
+
+  assign mask_one_pending = $onehot(ack.mask) && ((ack.mask & ~entry_blocks) == '0);
+  assign wb_block_pending = entry_blocks[ack.addr[BLOCK_INDEX_W-1:0]];
+
+  // Screen each message type
+  assign take_invack = !is_region_victim && !is_forward && core_pending && addr_block && mask_as_sent;
+  assign take_region_invack = is_region_victim && is_owner && addr_block && mask_one_pending;
+  assign take_forward = is_forward && core_pending && addr_block;
+  assign take_wbdata = !is_request && !is_region_victim && core_pending &&
+      (entry_region_lock ? addr_region : addr_block);
+  assign take_region_wbdata = is_region_victim && is_owner && addr_group && wb_block_pending;
+  assign take_compack = compack_due[ack.tracker] && is_owner && addr_block;
+
+  always_comb begin
+    update_core_clear  = 1'b0;
+    update_block_clear = 1'b0;
+    update_count       = 1'b0;
+    update_compack     = 1'b0;
+    update_fwdack      = 1'b0;
+    ack_accept         = 1'b0;
+    case (ack.opcode)
+      OP_INVACK: begin
+        ack_accept         = take_invack || take_region_invack;
+        update_core_clear  = take_invack;
+        update_block_clear = take_region_invack;
+        update_count       = 1'b1;
+      end
+      OP_FWDACK: begin
+        ack_accept        = take_forward;
+        update_core_clear = 1'b1;
+        update_count      = 1'b1;
+        update_fwdack     = 1'b1;
+      end
+      OP_FWDDATA: ack_accept = take_forward;
+      OP_WBDATA:  ack_accept = take_wbdata || take_region_wbdata;
+      OP_COMPACK: begin
+        ack_accept     = take_compack;
+        update_compack = 1'b1;
+      end
+      default:    ack_accept = 1'b0;
+    endcase
+    ack_accept = ack_accept && valid_in && entry_live;
+  end
+
+  assign update_valid = ack_accept;
+  assign update_tid = ack.tracker;
+  assign update_core = ack.src;
+  assign update_block_mask = ack.mask;
+  assign update_data_sent = ack.data_sent;
+
+  // Count and log rejected messages
+  assign reject = valid_in && !ack_accept;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ev        <= '0;
+      log_valid <= 1'b0;
+      log       <= '0;
+    end else begin
+      ev.rejected <= {1'b0, reject};
+      log_valid   <= reject;
+      if (reject) log <= '{etype: ELOG_ACK, source: NODE_W'(ack.src), addr: ack.addr};
+    end
+  end
+
+endmodule
