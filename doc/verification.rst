@@ -106,7 +106,8 @@ random length and ``+verbose`` prints every model event.
 ================================= ==================================================
 Directed case                     What must happen
 ================================= ==================================================
-CompAck before FwdAck             both accepted, retirement only after the second
+CompAck before FwdAck             both accepted, a second CompAck rejected,
+                                  retirement only after the FwdAck
 FwdAck with and without data      ReadSend with the forward's grant only for
                                   ``data_sent`` 0
 Inv follow-ups, random ready      ReadSend M or GrantM only after the last InvAck,
@@ -117,7 +118,8 @@ duplicate InvAck after reuse      the old generation is rejected and the new use
 region and block victims          region acks only from the owner and only for
                                   pending blocks
 recovery                          retirement after the 128th InvAck
-park behind a retired tracker     ready at once for gaps of 0 to 4 cycles
+park behind a retiring tracker    issued within a few cycles, never lost, for
+                                  parks 0 to 4 cycles after the CompAck
 wake by tracker, set and free     no early wake, ``rq_hold_new`` while the oldest
                                   entry waits for trackers
 oldest first                      ready entries issue in age order

@@ -1,0 +1,977 @@
+// Per-cycle checks of the lookup testbench
+
+package bzd_lookup_board_pkg;
+  import bzd_pkg::*;
+  import bzd_lookup_ref_pkg::*;
+
+  typedef struct {
+    int cycle;
+    bzd_req_t req;
+    bit retried;
+    bit [RQ_W-1:0] rq_id;
+    int serial;
+  } issue_t;
+
+  typedef struct {
+    int tid;
+    bit [GEN_W-1:0] gen;
+    bit [CORE_W-1:0] owner;
+    bit [BADDR_W-1:0] base;
+    bit [GROUP_BLOCKS-1:0] pending;
+    int last_cycle;
+  } paced_t;
+
+  typedef struct {
+    int cycle;
+    bzd_req_t req;
+    bit parked;
+    bit [1:0] wait_kind;
+    int tid;
+    bit [GEN_W-1:0] gen;
+    bit evict;
+    bit fold;
+    bit [BADDR_W-1:0] victim;
+  } decision_t;
+
+  // Every signal the checks read in one cycle
+  typedef struct {
+    int cycle;
+    bit new_issue;
+    bzd_req_t req;
+    bit retry_issue;
+    bit [RQ_W-1:0] rq_id;
+    bzd_req_t rq_req;
+    bit init_busy;
+    int pace_interval;
+    bit srch_valid;
+    bit [BADDR_W-1:0] srch_addr;
+    bit [SET_W-1:0] srch_set;
+    bit srch_rq_valid;
+    bit [RQ_W-1:0] srch_rq_id;
+    bit [TRK_W-1:0] alloc_tid[2];
+    bit [GEN_W-1:0] alloc_gen[2];
+    bit alloc_valid[2];
+    bzd_trk_alloc_t alloc_data[2];
+    bit park_valid;
+    bzd_req_t park_req;
+    bzd_wait_t park_wait;
+    bit park_rq_valid;
+    bit [RQ_W-1:0] park_rq_id;
+    bit done_valid;
+    bit [RQ_W-1:0] done_rq_id;
+    int rq_free;
+    bit rq_hold_new;
+    int wb_free[NUM_BANKS];
+    bzd_trace_t trace;
+    bit snp_valid[SNP_SLOTS_PER_LOOKUP];
+    bzd_msg_t snp_msg[SNP_SLOTS_PER_LOOKUP];
+    bit rsp_valid;
+    bzd_msg_t rsp_msg;
+    bit llc_valid;
+    bzd_llc_cmd_t llc_cmd;
+    bit drop_valid;
+    bit [BUF_W-1:0] drop_buf;
+    bit wr_valid;
+    bit [SET_W-1:0] wr_set;
+    bit [NUM_WAYS-1:0] wr_mask;
+    bzd_entry_t wr_entry[NUM_WAYS];
+    bit pace_valid;
+    bzd_msg_t pace_msg;
+    bzd_events_t ev_lookup;
+    bit lookup_log_valid;
+    bzd_elog_t lookup_log;
+    bzd_events_t ev_array;
+    bit array_log_valid;
+    bzd_events_t ev_evict;
+    bit evict_log_valid;
+  } lookup_sample_t;
+
+  class bzd_lookup_board;
+    bzd_dir_ref dir;
+    bzd_tracker_stub stub;
+    bit [HOME_W-1:0] home;
+    bit [RLOG_W-1:0] rlog;
+    bit hash;
+    bit lazy;
+    bit verbose;
+    int cycle;
+    int errors;
+    int checks;
+
+    // Issued lookups, arrival order per block and the decisions made
+    int accepted_serial[bzd_req_t];
+    int block_order[bit [BADDR_W-1:0]][$];
+    issue_t issued[$];
+    decision_t decisions[$];
+    int issue_count;
+
+    // Array shadow built from the write records, with the cycle of each way's last write
+    bzd_entry_t shadow[NUM_SETS][NUM_WAYS];
+    int shadow_cycle[NUM_SETS][NUM_WAYS];
+
+    // Search results waiting for their S3 cycle
+    bit result_valid[int];
+    bit result_blk_hit[int];
+    bzd_wait_t result_blk_wait[int];
+    bit result_reg_hit[int];
+    bzd_wait_t result_reg_wait[int];
+    bit result_rq_hit[int];
+    bzd_wait_t result_rq_wait[int];
+    bit [NUM_WAYS-1:0] result_way_lock[int];
+
+    // Paced BackInvs still due, expected stale log records and statistics
+    paced_t paced[$];
+    bzd_req_t stale_logs[$];
+    int stale_log_type[$];
+    bit allocated_gen[bit [TRK_W+GEN_W-1:0]];
+    int ev_totals[string];
+    int paced_sent;
+    int stat_evict;
+    int stat_fold;
+    int stat_parks;
+    int stat_parks_by_kind[4];
+    int stat_full_sets;
+    int min_wb_free;
+
+    function new(bit [HOME_W-1:0] home_id, bit [RLOG_W-1:0] region_log, bit hashed, bit lazy_merge);
+      home = home_id;
+      rlog = region_log;
+      hash = hashed;
+      lazy = lazy_merge;
+      dir = new(home_id, region_log, hashed, lazy_merge);
+      stub = new();
+      stub.rlog = region_log;
+      errors = 0;
+      checks = 0;
+      issue_count = 0;
+      paced_sent = 0;
+      stat_evict = 0;
+      stat_fold = 0;
+      stat_parks = 0;
+      stat_full_sets = 0;
+      min_wb_free = WB_DEPTH;
+      foreach (stat_parks_by_kind[k]) stat_parks_by_kind[k] = 0;
+      for (int set = 0; set < NUM_SETS; set++) begin
+        for (int way = 0; way < NUM_WAYS; way++) begin
+          shadow[set][way] = '0;
+          shadow_cycle[set][way] = -10;
+        end
+      end
+    endfunction
+
+    function void check(bit condition, string message);
+      checks++;
+      if (!condition) begin
+        errors++;
+        $error("cycle %0d: %s", cycle, message);
+        if (errors >= 40) begin
+          $display("TEST FAILED: stopped after %0d errors", errors);
+          $finish;
+        end
+      end
+    endfunction
+
+    function string req_text(bzd_req_t r);
+      return $sformatf("op %0d src %0d txn %0d addr %h", r.opcode, r.src, r.txn, r.addr);
+    endfunction
+
+    // Set of bank `bank` at row `row`, from the array's layout
+    function bit [SET_W-1:0] bank_set(int bank, int row);
+      bit [7:0] r = 8'(row);
+      return {r, 2'(bank) ^ r[1:0] ^ r[3:2] ^ r[5:4] ^ r[7:6]};
+    endfunction
+
+    function void step(lookup_sample_t s);
+      bit retiring[NUM_TRACKERS];
+      bit new_issue = s.new_issue;
+      bit retry_issue = s.retry_issue;
+      cycle = s.cycle;
+
+      // Record issues and accepted requests, after checking the issue holds
+      check(!(new_issue && retry_issue), "request and retry entry issued in one cycle");
+      if (new_issue || retry_issue) begin
+        int new_in_flight = 0;
+        foreach (issued[k]) if (!issued[k].retried) new_in_flight++;
+        for (int bank = 0; bank < NUM_BANKS; bank++)
+        check(int'(s.wb_free[bank]) >= issued.size() + 1, $sformatf(
+              "issue with %0d free write slots in bank %0d and %0d lookups in flight",
+              s.wb_free[bank],
+              bank,
+              issued.size()
+              ));
+        if (new_issue)
+          check(int'(s.rq_free) > new_in_flight && !s.rq_hold_new, $sformatf(
+                "new request issued with %0d free retry entries, %0d new lookups in flight, hold %0d",
+                s.rq_free,
+                new_in_flight,
+                s.rq_hold_new
+                ));
+      end
+      if (new_issue) begin
+        issue_t i;
+        i.cycle = cycle;
+        i.req = s.req;
+        i.retried = 0;
+        i.rq_id = '0;
+        i.serial = issue_count++;
+        issued.push_back(i);
+        accepted_serial[s.req] = i.serial;
+        block_order[s.req.addr].push_back(i.serial);
+      end
+      if (retry_issue) begin
+        issue_t i;
+        i.cycle = cycle;
+        i.req = s.rq_req;
+        i.retried = 1;
+        i.rq_id = s.rq_id;
+        i.serial = accepted_serial.exists(s.rq_req) ? accepted_serial[s.rq_req] : -1;
+        issued.push_back(i);
+      end
+      check(!(new_issue || retry_issue) || !s.init_busy, "lookup issued during the reset walk");
+      check(s.srch_valid == (new_issue || retry_issue), "search not raised exactly with an issue");
+
+      for (int bank = 0; bank < NUM_BANKS; bank++)
+      if (int'(s.wb_free[bank]) < min_wb_free) min_wb_free = s.wb_free[bank];
+
+      // Work out the tracker retirements of this cycle. A region victim's tracker cannot retire
+      // before the owner has answered every paced BackInv, so it waits for the last one.
+      foreach (stub.trk[i]) begin
+        retiring[i] = stub.trk[i].active && stub.trk[i].retire_cycle <= cycle;
+        foreach (paced[k])
+        if (paced[k].tid == i && paced[k].gen == stub.trk[i].gen) retiring[i] = 0;
+      end
+
+      // Check the S5 lookup, then the paced BackInvs and events
+      check_s5(s, retiring);
+      check_pace(s);
+      count_events(s);
+
+      // Advance the tracker stand-in
+      for (int slot = 0; slot < 2; slot++) begin
+        if (s.alloc_valid[slot]) begin
+          stub.allocate(cycle, s.alloc_tid[slot], s.alloc_gen[slot], s.alloc_data[slot]);
+          allocated_gen[{s.alloc_tid[slot], s.alloc_gen[slot]}] = 1;
+        end
+      end
+      if (s.park_valid)
+        stub.park(cycle, s.park_req, s.park_wait, s.park_rq_valid, s.park_rq_id, retiring);
+      if (s.done_valid) begin
+        int index = stub.find_id(s.done_rq_id);
+        if (index < 0 || !stub.rq[index].in_flight)
+          check(0, $sformatf("done for retry entry %0d, not in flight", s.done_rq_id));
+        else stub.rq.delete(index);
+      end
+      if (retry_issue) begin
+        int index = stub.find_id(s.rq_id);
+        if (index >= 0) stub.rq[index].in_flight = 1;
+      end
+      foreach (retiring[i]) if (retiring[i]) stub.retire(cycle, i);
+
+      // Answer this cycle's search at S3, from the state of the S2 cycle
+      if (s.srch_valid) begin
+        int at = cycle + 2;
+        bit blk_hit, reg_hit, rq_hit;
+        bzd_wait_t blk_wait, reg_wait, rq_wait;
+        bit [NUM_WAYS-1:0] way_lock;
+        check(s.srch_set == dir.set_of(s.srch_addr), $sformatf(
+              "search set %0d for addr %h, expected %0d",
+              s.srch_set,
+              s.srch_addr,
+              dir.set_of(
+                  s.srch_addr
+              )
+              ));
+        stub.search(s.srch_addr, s.srch_set, s.srch_rq_valid, s.srch_rq_id, blk_hit, blk_wait,
+                    reg_hit, reg_wait, rq_hit, rq_wait, way_lock);
+        result_valid[at] = 1;
+        result_blk_hit[at] = blk_hit;
+        result_blk_wait[at] = blk_wait;
+        result_reg_hit[at] = reg_hit;
+        result_reg_wait[at] = reg_wait;
+        result_rq_hit[at] = rq_hit;
+        result_rq_wait[at] = rq_wait;
+        result_way_lock[at] = way_lock;
+      end
+    endfunction
+
+    // Compare two messages on the fields their opcode carries
+    function bit same_msg(bzd_msg_t a, bzd_msg_t e);
+      if (a.opcode != e.opcode || a.targets != e.targets || a.addr != e.addr) return 0;
+      case (e.opcode)
+        OP_INV: return a.tracker == e.tracker && a.gen == e.gen && a.dir_inv == e.dir_inv;
+        OP_FWDGETS, OP_FWDGETM:
+        return a.requester == e.requester && a.txn == e.txn && a.tracker == e.tracker && a.gen == e.gen && !a.dir_inv;
+        OP_BACKINV:
+        return a.tracker == e.tracker && a.gen == e.gen && a.mask == e.mask && a.dir_inv == e.dir_inv;
+        OP_PUTACK: return a.txn == e.txn;
+        OP_GRANTM:
+        return a.txn == e.txn && a.tracker == e.tracker && a.gen == e.gen && a.grant == e.grant;
+        default: return 0;
+      endcase
+    endfunction
+
+    function string msg_text(bzd_msg_t m);
+      return $sformatf(
+          "op %0d targets %h req %0d txn %0d trk %0d gen %0d addr %h mask %h dir_inv %0d",
+          m.opcode,
+          m.targets,
+          m.requester,
+          m.txn,
+          m.tracker,
+          m.gen,
+          m.addr,
+          m.mask,
+          m.dir_inv
+      );
+    endfunction
+
+    function bit same_llc(bzd_llc_cmd_t a, bzd_llc_cmd_t e);
+      if (a.op != e.op || a.addr != e.addr) return 0;
+      if (e.op == LLC_READSEND)
+        return a.core == e.core && a.txn == e.txn && a.grant == e.grant && a.tracker == e.tracker && a.gen == e.gen;
+      return a.buf_id == e.buf_id;
+    endfunction
+
+    // Entries of one set in the shadow, in reference form
+    function void shadow_entries(input int set, output ref_entry_t entries[$]);
+      entries.delete();
+      for (int way = 0; way < NUM_WAYS; way++)
+      if (shadow[set][way].key.valid)
+        entries.push_back(from_array(shadow[set][way], SET_W'(set), home, rlog, hash));
+    endfunction
+
+    function bit same_entries(ref_entry_t a[$], ref_entry_t b[$]);
+      bit used[];
+      if (a.size() != b.size()) return 0;
+      used = new[b.size()];
+      foreach (a[i]) begin
+        bit found = 0;
+        foreach (b[j]) begin
+          if (!used[j] && a[i] == b[j]) begin
+            used[j] = 1;
+            found   = 1;
+            break;
+          end
+        end
+        if (!found) return 0;
+      end
+      return 1;
+    endfunction
+
+    function void show_set(int set, string label);
+      ref_entry_t entries[$];
+      shadow_entries(set, entries);
+      $display("  %s set %0d, reference:", label, set);
+      if (dir.sets.exists(set))
+        for (int i = 0; i < dir.sets[set].size(); i++)
+        $display("    %s", entry_text(dir.sets[set][i]));
+      $display("  array:");
+      foreach (entries[i]) $display("    %s", entry_text(entries[i]));
+    endfunction
+
+    // Way of the shadow that holds a reference entry  // Way of the shadow that holds a reference entry
+    function int shadow_way(int set, ref_entry_t e);
+      for (int way = 0; way < NUM_WAYS; way++)
+      if (shadow[set][way].key.valid && from_array(
+              shadow[set][way], SET_W'(set), home, rlog, hash
+          ) == e)
+        return way;
+      return -1;
+    endfunction
+
+    function bit way_locked(int set, int way, int before_cycle);
+      foreach (stub.trk[i])
+      if (stub.trk[i].active && stub.trk[i].alloc_cycle < before_cycle && stub.trk[i].data.set == set &&
+            stub.trk[i].data.way_mask[way])
+        return 1;
+      return 0;
+    endfunction
+
+    function void apply_write_record(lookup_sample_t s, int set);
+      if (!s.wr_valid) return;
+      check(s.wr_set == set, $sformatf(
+            "write record for set %0d, decision in set %0d", s.wr_set, set));
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        if (s.wr_mask[way]) begin
+          shadow[s.wr_set][way] = s.wr_entry[way];
+          shadow_cycle[s.wr_set][way] = cycle;
+        end
+      end
+    endfunction
+
+    function void compare_set(int set, string what);
+      ref_entry_t entries [$];
+      ref_entry_t expected[$];
+      shadow_entries(set, entries);
+      if (dir.sets.exists(set)) expected = dir.sets[set];
+      if (!same_entries(entries, expected)) begin
+        check(0, $sformatf("set %0d differs from the reference after %s", set, what));
+        show_set(set, "after the decision");
+      end else begin
+        checks++;
+      end
+    endfunction
+
+    function void check_s5(lookup_sample_t s, bit retiring[NUM_TRACKERS]);
+      bzd_trace_t t = s.trace;
+      issue_t i;
+      int set;
+      decision_t d;
+
+      // Every lookup reaches S5 four cycles after it issued
+      while (issued.size() > 0 && issued[0].cycle < cycle - 4) begin
+        check(0, $sformatf(
+              "no trace for %s issued in cycle %0d", req_text(issued[0].req), issued[0].cycle));
+        void'(issued.pop_front());
+      end
+      if (issued.size() > 0 && issued[0].cycle == cycle - 4) begin
+        i = issued.pop_front();
+        check(t.valid === 1'b1, $sformatf("no trace four cycles after %s issued", req_text(i.req)));
+        if (t.valid !== 1'b1) return;
+        check(t.req == i.req && t.retried == i.retried, $sformatf(
+              "trace shows %s retried %0d, expected %s retried %0d",
+              req_text(
+                  t.req
+              ),
+              t.retried,
+              req_text(
+                  i.req
+              ),
+              i.retried
+              ));
+      end else begin
+        check(t.valid !== 1'b1, $sformatf(
+              "trace of %s without an issue four cycles before", req_text(t.req)));
+        check(!s.alloc_valid[0] && !s.alloc_valid[1] && !s.park_valid && !s.done_valid,
+              "tracker allocation, park or done without a lookup in S5");
+        check(!s.snp_valid[0] && !s.snp_valid[1] && !s.rsp_valid && !s.llc_valid && !s.drop_valid,
+              "message without a lookup in S5");
+        check(!s.wr_valid || s.wr_mask == '0, "write record without a lookup in S5");
+        return;
+      end
+
+      set = dir.set_of(t.req.addr);
+      check(t.set == set, $sformatf("trace set %0d, expected %0d", t.set, set));
+      d.cycle = cycle;
+      d.req = t.req;
+      d.parked = t.parked;
+      d.evict = t.evict;
+      d.fold = t.fold;
+      d.victim = t.victim_addr;
+      d.tid = -1;
+
+      if (t.parked) begin
+        // A park changes nothing and names a real wait
+        stat_parks++;
+        stat_parks_by_kind[s.park_wait.kind]++;
+        d.wait_kind = s.park_wait.kind;
+        d.tid = s.park_wait.tid;
+        d.gen = s.park_wait.gen;
+        check(
+            s.park_valid && s.park_req == t.req && s.park_rq_valid == t.retried &&
+            (!t.retried || s.park_rq_id == i.rq_id),
+            "park does not match the traced lookup");
+        check(!s.alloc_valid[0] && !s.alloc_valid[1] && !s.done_valid,
+              "parked lookup allocates or completes");
+        check(!s.snp_valid[0] && !s.snp_valid[1] && !s.rsp_valid && !s.llc_valid && !s.drop_valid,
+              "parked lookup sends a message");
+        if (s.park_wait.kind == WAIT_TRACKER)
+          check(allocated_gen.exists({s.park_wait.tid, s.park_wait.gen}), $sformatf(
+                "park on tracker %0d generation %0d, which was never allocated",
+                s.park_wait.tid,
+                s.park_wait.gen
+                ));
+        if (s.park_wait.kind == WAIT_SET)
+          check(s.park_wait.set == set, $sformatf(
+                "park on set %0d from set %0d", s.park_wait.set, set));
+        apply_write_record(s, set);
+        compare_set(set, "a park");
+      end else begin
+        decide_s5(s, t, i, set, d);
+      end
+      decisions.push_back(d);
+    endfunction
+
+    function void decide_s5(lookup_sample_t s, bzd_trace_t t, issue_t i, int set, ref decision_t d);
+      outcome_t o;
+      bit need_victim;
+      bit [TRK_W-1:0] tid0 = s.alloc_tid[0];
+      bit [TRK_W-1:0] tid1 = s.alloc_tid[1];
+      bit [GEN_W-1:0] gen0 = s.alloc_gen[0];
+      bit [GEN_W-1:0] gen1 = s.alloc_gen[1];
+      bzd_msg_t expected_snoops[$];
+      bzd_msg_t actual_snoops[$];
+      bit expect_evict_tracker = 0;
+      bzd_trk_alloc_t evict_expect = '0;
+      ref_entry_t victim = '0;
+      int own_index = -1;
+
+      // Nothing may be decided while a lock or an older retry entry stands
+      foreach (stub.trk[k]) begin
+        if (!stub.trk[k].active || stub.trk[k].alloc_cycle >= cycle) continue;
+        if (!stub.trk[k].data.region_lock && stub.trk[k].data.addr == t.req.addr)
+          check(0, $sformatf("%s decided while tracker %0d holds its block", req_text(t.req), k));
+        if (stub.trk[k].data.region_lock && stub.same_region(
+                t.req.addr, stub.trk[k].data.addr, stub.trk[k].data.rlog
+            ))
+          check(0, $sformatf("%s decided while tracker %0d holds its region", req_text(t.req), k));
+      end
+      if (t.retried) own_index = stub.find_id(i.rq_id);
+      for (int k = 0; k < ((own_index >= 0) ? own_index : stub.rq.size()); k++)
+      if (stub.same_region(stub.rq[k].req.addr, t.req.addr, rlog))
+        check(0, $sformatf(
+              "%s decided ahead of older retry entry %s", req_text(t.req), req_text(stub.rq[k].req)
+              ));
+
+      // Requests for one block are decided in arrival order
+      if (i.serial >= 0 && block_order.exists(
+              t.req.addr
+          ) && block_order[t.req.addr].size() > 0) begin
+        check(block_order[t.req.addr][0] == i.serial, $sformatf(
+              "%s decided out of arrival order", req_text(t.req)));
+        for (int k = 0; k < block_order[t.req.addr].size(); k++) begin
+          if (block_order[t.req.addr][k] == i.serial) begin
+            block_order[t.req.addr].delete(k);
+            break;
+          end
+        end
+      end
+      check(s.done_valid == t.retried && (!t.retried || s.done_rq_id == i.rq_id),
+            "retry entry not completed exactly when a retried lookup is decided");
+      check(!s.park_valid, "decided lookup parks");
+
+      // Classification
+      o = dir.decide(t.req);
+      check(t.hit == o.hit && t.stale == o.stale && t.demotion == o.demotion, $sformatf(
+            "%s: trace hit %0d stale %0d demotion %0d, expected %0d %0d %0d",
+            req_text(
+                t.req
+            ),
+            t.hit,
+            t.stale,
+            t.demotion,
+            o.hit,
+            o.stale,
+            o.demotion
+            ));
+      if (o.stale) begin
+        stale_logs.push_back(t.req);
+        stale_log_type.push_back(o.stale_type);
+      end
+
+      // Victim: only when the set is full, never locked or touched, folded when it can be
+      need_victim = o.need_way && dir.count_after(t.req, o) >= NUM_WAYS;
+      if (need_victim) stat_full_sets++;
+      if (verbose)
+        $display(
+            "cycle %0d: decide %s hit %0d evict %0d fold %0d victim region %0d addr %h owner %0d mask %h",
+            cycle,
+            req_text(
+                t.req
+            ),
+            t.hit,
+            t.evict,
+            t.fold,
+            t.victim_region,
+            t.victim_addr,
+            t.victim_owner,
+            t.victim_mask
+        );
+      // The trace may flag a fold as an eviction too, since the specification leaves that open
+      if (t.fold) t.evict = 0;
+      d.evict = t.evict;
+      if (t.evict || t.fold) begin
+        int victim_index;
+        int way;
+        int target;
+        int target_way = -1;
+        bit fold_possible;
+        bit recently_changed;
+        check(need_victim, $sformatf(
+              "%s takes a victim with a free way or no new entry", req_text(t.req)));
+        if (t.victim_region) victim = region_entry(t.victim_addr, t.victim_owner, t.victim_mask);
+        else begin
+          int block = dir.find_block(set, t.victim_addr);
+          if (block >= 0) victim = dir.sets[set][block];
+        end
+        victim_index = dir.find_entry(set, victim);
+        check(victim_index >= 0, $sformatf(
+              "victim %s addr %h owner %0d mask %h is not in the reference",
+              t.victim_region ? "region" : "block",
+              t.victim_addr,
+              t.victim_owner,
+              t.victim_mask
+              ));
+        if (victim_index >= 0) begin
+          foreach (o.touched[k])
+          check(o.touched[k] != victim_index, $sformatf(
+                "victim %s is touched by the decision", entry_text(victim)));
+          way = shadow_way(set, victim);
+          check(way >= 0 && !way_locked(set, way, cycle), $sformatf(
+                "victim %s in way %0d is locked by a tracker", entry_text(victim), way));
+          target = dir.fold_target(set, victim_index);
+          if (target >= 0) target_way = shadow_way(set, dir.sets[set][target]);
+          fold_possible = target >= 0 && target_way >= 0 &&
+              !stub.locked_between(set, target_way, cycle - 3, cycle);
+          foreach (o.touched[k]) if (o.touched[k] == target) fold_possible = 0;
+          recently_changed = (way >= 0 && shadow_cycle[set][way] >= cycle - 2) ||
+                           (target_way >= 0 && shadow_cycle[set][target_way] >= cycle - 2);
+          if (t.fold) begin
+            stat_fold++;
+            check(fold_possible, $sformatf("fold of %s is not allowed", entry_text(victim)));
+            if (target >= 0) dir.fold(set, target, victim.base);
+          end else begin
+            stat_evict++;
+            check(!fold_possible || recently_changed, $sformatf(
+                  "%s evicted where it should fold", entry_text(victim)));
+            expect_evict_tracker = 1;
+            evict_expect.addr = victim.base;
+            evict_expect.set = SET_W'(set);
+            if (victim.region) begin
+              paced_t p;
+              evict_expect.kind = TRK_EVICT_REGION;
+              evict_expect.region_lock = 1'b1;
+              evict_expect.pending_blocks = victim.presence;
+              evict_expect.pending_cores = NUM_CORES'(1) << victim.owner;
+              evict_expect.requester = victim.owner;
+              evict_expect.count = PENDING_W'($countones(victim.presence));
+              p.tid = tid1;
+              p.gen = gen1;
+              p.owner = victim.owner;
+              p.base = victim.base;
+              p.pending = victim.presence;
+              p.last_cycle = -1000;
+              paced.push_back(p);
+            end else begin
+              bzd_msg_t snoop = '0;
+              evict_expect.kind = TRK_EVICT_BLOCK;
+              evict_expect.pending_cores = victim.sharers;
+              evict_expect.count = PENDING_W'($countones(victim.sharers));
+              snoop.opcode = victim.em ? OP_BACKINV : OP_INV;
+              snoop.targets = victim.sharers;
+              snoop.tracker = tid1;
+              snoop.gen = gen1;
+              snoop.addr = victim.base;
+              snoop.mask = victim.em ? GROUP_BLOCKS'(1) << victim.base[3:0] : '0;
+              snoop.dir_inv = 1'b1;
+              expected_snoops.push_back(snoop);
+            end
+          end
+          d.victim = victim.base;
+          if (victim_index >= 0) begin
+            int index = dir.find_entry(set, victim);
+            if (index >= 0) dir.remove(set, index);
+          end
+        end
+      end else begin
+        check(!need_victim, $sformatf(
+              "%s needs a victim in a full set and takes none", req_text(t.req)));
+      end
+
+      // Messages of the decision, with the trackers it received
+      if (o.snp_valid) begin
+        o.snp.tracker = tid0;
+        o.snp.gen = gen0;
+        expected_snoops.push_back(o.snp);
+      end
+      for (int slot = 0; slot < SNP_SLOTS_PER_LOOKUP; slot++)
+      if (s.snp_valid[slot]) actual_snoops.push_back(s.snp_msg[slot]);
+      check(actual_snoops.size() == expected_snoops.size(), $sformatf(
+            "%s: %0d snoops, expected %0d",
+            req_text(
+                t.req
+            ),
+            actual_snoops.size(),
+            expected_snoops.size()
+            ));
+      if (actual_snoops.size() != expected_snoops.size())
+        foreach (actual_snoops[m]) $display("  sent %s", msg_text(actual_snoops[m]));
+      foreach (expected_snoops[k]) begin
+        bit found = 0;
+        foreach (actual_snoops[m]) if (same_msg(actual_snoops[m], expected_snoops[k])) found = 1;
+        check(found, $sformatf("%s: missing snoop %s", req_text(t.req), msg_text(expected_snoops[k])
+              ));
+        if (!found) foreach (actual_snoops[m]) $display("  sent %s", msg_text(actual_snoops[m]));
+      end
+      if (o.rsp.opcode == OP_GRANTM) begin
+        o.rsp.tracker = tid0;
+        o.rsp.gen = gen0;
+      end
+      check(s.rsp_valid == o.rsp_valid && (!o.rsp_valid || same_msg(s.rsp_msg, o.rsp)), $sformatf(
+            "%s: response %0d %s, expected %0d %s",
+            req_text(
+                t.req
+            ),
+            s.rsp_valid,
+            msg_text(
+                s.rsp_msg
+            ),
+            o.rsp_valid,
+            msg_text(
+                o.rsp
+            )
+            ));
+      o.llc.tracker = tid0;
+      o.llc.gen = gen0;
+      check(s.llc_valid == o.llc_valid && (!o.llc_valid || same_llc(s.llc_cmd, o.llc)), $sformatf(
+            "%s: LLC command %0d op %0d addr %h core %0d grant %0d trk %0d, expected %0d op %0d grant %0d trk %0d",
+            req_text(
+                t.req
+            ),
+            s.llc_valid,
+            s.llc_cmd.op,
+            s.llc_cmd.addr,
+            s.llc_cmd.core,
+            s.llc_cmd.grant,
+            s.llc_cmd.tracker,
+            o.llc_valid,
+            o.llc.op,
+            o.llc.grant,
+            tid0
+            ));
+      check(s.drop_valid == o.drop_valid && (!o.drop_valid || s.drop_buf == o.drop_buf), $sformatf(
+            "%s: drop %0d, expected %0d", req_text(t.req), s.drop_valid, o.drop_valid));
+
+      // Tracker allocations
+      check(
+          s.alloc_valid[0] == o.need_tracker, $sformatf(
+          "%s: request tracker %0d, expected %0d", req_text(t.req), s.alloc_valid[0], o.need_tracker
+          ));
+      if (s.alloc_valid[0] && o.need_tracker) begin
+        bzd_trk_alloc_t a = s.alloc_data[0];
+        d.tid = tid0;
+        d.gen = gen0;
+        check(
+            a.kind == TRK_REQ && a.addr == t.req.addr && !a.region_lock && a.set == set && a.requester == t.req.src &&
+            a.txn == t.req.txn && a.follow == o.follow && a.expect_compack && a.pending_cores == o.pending &&
+            a.pending_blocks == '0 && a.count == PENDING_W'($countones(
+            o.pending
+            )) && (o.follow == FOLLOW_NONE || a.grant == o.follow_grant) && a.way_mask != '0,
+            $sformatf(
+            "%s: request tracker kind %0d addr %h requester %0d follow %0d grant %0d pending %h count %0d ways %h, expected follow %0d grant %0d pending %h",
+            req_text(
+                t.req
+            ),
+            a.kind,
+            a.addr,
+            a.requester,
+            a.follow,
+            a.grant,
+            a.pending_cores,
+            a.count,
+            a.way_mask,
+            o.follow,
+            o.follow_grant,
+            o.pending
+            ));
+      end
+      check(s.alloc_valid[1] == expect_evict_tracker, $sformatf(
+            "%s: eviction tracker %0d, expected %0d",
+            req_text(
+                t.req
+            ),
+            s.alloc_valid[1],
+            expect_evict_tracker
+            ));
+      if (s.alloc_valid[1] && !expect_evict_tracker)
+        $display(
+            "  allocated kind %0d addr %h region %0d pending %h blocks %h count %0d",
+            s.alloc_data[1].kind,
+            s.alloc_data[1].addr,
+            s.alloc_data[1].region_lock,
+            s.alloc_data[1].pending_cores,
+            s.alloc_data[1].pending_blocks,
+            s.alloc_data[1].count
+        );
+      if (s.alloc_valid[1] && expect_evict_tracker) begin
+        bzd_trk_alloc_t a = s.alloc_data[1];
+        bit owner_ok = !evict_expect.region_lock || a.requester == evict_expect.requester ||
+                     a.pending_cores == evict_expect.pending_cores;
+        check(
+            a.kind == evict_expect.kind && a.addr == evict_expect.addr && a.region_lock == evict_expect.region_lock &&
+            a.set == evict_expect.set && a.pending_blocks == evict_expect.pending_blocks && a.count == evict_expect.count &&
+            !a.expect_compack && a.follow == FOLLOW_NONE && owner_ok &&
+            (evict_expect.region_lock || a.pending_cores == evict_expect.pending_cores) &&
+            (!evict_expect.region_lock || a.rlog == rlog),
+            $sformatf(
+            "%s: eviction tracker kind %0d addr %h region %0d pending %h blocks %h count %0d requester %0d, expected kind %0d addr %h pending %h blocks %h count %0d",
+            req_text(
+                t.req
+            ),
+            a.kind,
+            a.addr,
+            a.region_lock,
+            a.pending_cores,
+            a.pending_blocks,
+            a.count,
+            a.requester,
+            evict_expect.kind,
+            evict_expect.addr,
+            evict_expect.pending_cores,
+            evict_expect.pending_blocks,
+            evict_expect.count
+            ));
+      end
+
+      // New state, written through the array's write record
+      dir.apply(t.req, o);
+      apply_write_record(s, set);
+      compare_set(set, req_text(t.req));
+    endfunction
+
+    // Paced BackInvs of region victims: owner alone, one pending block each, at the pace
+    function void check_pace(lookup_sample_t s);
+      int found = -1;
+      if (!(s.pace_valid)) return;
+      paced_sent++;
+      foreach (paced[k])
+      if (paced[k].tid == s.pace_msg.tracker && paced[k].gen == s.pace_msg.gen) found = k;
+      check(found >= 0, $sformatf(
+            "paced BackInv for tracker %0d generation %0d, which evicts no region",
+            s.pace_msg.tracker,
+            s.pace_msg.gen
+            ));
+      if (found < 0) return;
+      check(
+          s.pace_msg.opcode == OP_BACKINV && s.pace_msg.targets == (NUM_CORES'(1) << paced[found].owner) &&
+          s.pace_msg.addr == paced[found].base && $countones(
+          s.pace_msg.mask
+          ) == 1 && (s.pace_msg.mask & paced[found].pending) != 0 && s.pace_msg.dir_inv, $sformatf(
+          "paced BackInv %s, expected owner %0d addr %h blocks %h",
+          msg_text(
+              s.pace_msg
+          ),
+          paced[found].owner,
+          paced[found].base,
+          paced[found].pending
+          ));
+      check(cycle - paced[found].last_cycle >= ((s.pace_interval == 0) ? 1 : int'(s.pace_interval)),
+            $sformatf(
+            "paced BackInvs of tracker %0d %0d cycles apart",
+            s.pace_msg.tracker,
+            cycle - paced[found].last_cycle
+            ));
+      paced[found].pending &= ~s.pace_msg.mask;
+      paced[found].last_cycle = cycle;
+      if (paced[found].pending == '0) paced.delete(found);
+    endfunction
+
+    // Event counts of the lookup, and stale records in the error log
+    function void count_events(lookup_sample_t s);
+      ev_totals["lookup"] += int'(s.ev_lookup.lookup);
+      ev_totals["region_hit"] += int'(s.ev_lookup.region_hit);
+      ev_totals["demotion"] += int'(s.ev_lookup.demotion);
+      ev_totals["merge"] += int'(s.ev_lookup.merge);
+      ev_totals["stale"] += int'(s.ev_lookup.stale);
+      ev_totals["array"] += int'(s.ev_array.corrected) + int'(s.ev_array.uncorrectable) + int'(s.array_log_valid);
+      ev_totals["evict"] += int'(s.ev_evict.lookup) + int'(s.ev_evict.merge) + int'(s.ev_evict.dir_inv) +
+                          int'(s.evict_log_valid);
+      if (s.lookup_log_valid) begin
+        if (stale_logs.size() == 0) begin
+          check(0, $sformatf("error log record type %0d with no stale decision", s.lookup_log.etype
+                ));
+        end else begin
+          bzd_req_t r = stale_logs.pop_front();
+          int etype = stale_log_type.pop_front();
+          check(
+              s.lookup_log.etype == etype && s.lookup_log.source == NODE_W'(r.src) && s.lookup_log.addr == r.addr,
+              $sformatf(
+              "error log type %0d source %0d addr %h, expected type %0d source %0d addr %h",
+              s.lookup_log.etype,
+              s.lookup_log.source,
+              s.lookup_log.addr,
+              etype,
+              r.src,
+              r.addr
+              ));
+        end
+      end
+    endfunction
+
+    function void compare_macros(
+        string what, ref logic [WAY_WORD_W-1:0] dump_words[NUM_WAYS][NUM_BANKS][ROWS_PER_BANK]);
+      int mismatches = 0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        for (int row = 0; row < ROWS_PER_BANK; row++) begin
+          int set = bank_set(bank, row);
+          ref_entry_t entries[$];
+          ref_entry_t expected[$];
+          for (int way = 0; way < NUM_WAYS; way++) begin
+            logic [WAY_WORD_W-1:0] word = dump_words[way][bank][row];
+            bzd_entry_t e;
+            e.key.valid = word[26];
+            e.key.fmt = word[25];
+            e.key.tag = word[24:0];
+            e.body.vec = word[195:68];
+            e.body.state = word[196];
+            if (word[26:0] != word[60:34] && mismatches < 5) begin
+              check(0, $sformatf("set %0d way %0d: key copies differ", set, way));
+              mismatches++;
+            end
+            if (e.key.valid) entries.push_back(from_array(e, SET_W'(set), home, rlog, hash));
+          end
+          if (dir.sets.exists(set)) expected = dir.sets[set];
+          if (!same_entries(entries, expected)) begin
+            if (mismatches < 5) begin
+              check(0, $sformatf("%s: macros of set %0d differ from the reference", what, set));
+              show_set(set, "macros");
+            end
+            mismatches++;
+          end
+          checks++;
+        end
+      end
+      $display("cycle %0d: %s: macro read-back of 1024 sets, %0d differ", cycle, what, mismatches);
+    endfunction
+
+    // Helpers for the test flow
+    function bit quiet(int queued);
+      return queued == 0 && issued.size() == 0 && stub.rq.size() == 0;
+    endfunction
+
+    function void report_stuck(int queued);
+      check(0, $sformatf(
+            "requests not decided: %0d queued, %0d in flight, %0d parked",
+            queued,
+            issued.size(),
+            stub.rq.size()
+            ));
+    endfunction
+
+    function void release_trackers(int now);
+      stub.hold_all = 0;
+      foreach (stub.trk[i]) if (stub.trk[i].active) stub.trk[i].retire_cycle = now + 1;
+    endfunction
+
+    function void final_counts();
+      check(paced.size() == 0, $sformatf("%0d region victims still owe paced BackInvs", paced.size()
+            ));
+      check(stale_logs.size() == 0, $sformatf("%0d stale decisions never logged", stale_logs.size()
+            ));
+      check(ev_totals["stale"] == dir.stat_stale, $sformatf(
+            "stale events %0d, expected %0d", ev_totals["stale"], dir.stat_stale));
+      check(ev_totals["demotion"] == dir.stat_demotion, $sformatf(
+            "demotion events %0d, expected %0d", ev_totals["demotion"], dir.stat_demotion));
+      check(ev_totals["merge"] == stat_fold, $sformatf(
+            "merge events %0d, expected %0d", ev_totals["merge"], stat_fold));
+      check(ev_totals["region_hit"] == dir.stat_region_hit, $sformatf(
+            "region hit events %0d, expected %0d", ev_totals["region_hit"], dir.stat_region_hit));
+      check(
+          ev_totals["lookup"] >= dir.stat_decided && ev_totals["lookup"] <= dir.stat_decided + stat_parks,
+          $sformatf(
+          "lookup events %0d, decided %0d, parked %0d",
+          ev_totals["lookup"],
+          dir.stat_decided,
+          stat_parks
+          ));
+      check(ev_totals["array"] == 0, "the array reports ECC events without any error injected");
+      check(ev_totals["evict"] == 0, "the eviction unit counts events");
+      $display(
+          "parks by wait kind: tracker %0d, set %0d, free %0d, none %0d; full-set decisions %0d; paced BackInvs %0d",
+          stat_parks_by_kind[WAIT_TRACKER], stat_parks_by_kind[WAIT_SET],
+          stat_parks_by_kind[WAIT_FREE], stat_parks_by_kind[WAIT_NONE], stat_full_sets, paced_sent);
+    endfunction
+
+  endclass
+
+endpackage

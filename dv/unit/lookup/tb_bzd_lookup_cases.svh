@@ -1,0 +1,480 @@
+// Lookup directed hazard cases, random traffic and the final read-back
+
+task automatic wait_init();
+  int walk = 0;
+  @(negedge clk);
+  while (ctl.init_busy === 1'b1 && walk < 1000) begin
+    @(negedge clk);
+    walk++;
+  end
+  check(walk >= 255 && walk <= 257, $sformatf("reset walk took %0d cycles, expected 256", walk));
+  $display("cycle %0d: reset walk done after %0d cycles", cycle, walk);
+endtask
+
+function automatic void push_request(bzd_req_t r, int earliest);
+  pending_req_t p;
+  p.req = r;
+  p.earliest = earliest;
+  request_queue.push_back(p);
+endfunction
+
+// Send one request and wait until it has issued
+task automatic send(bzd_req_t r);
+  int waited = 0;
+  push_request(r, cycle + 1);
+  while (!issue_cycle_of.exists(
+      r
+  ) && waited < 2000) begin
+    @(negedge clk);
+    waited++;
+  end
+  check(issue_cycle_of.exists(r), $sformatf("%s never issued", req_text(r)));
+endtask
+
+// Wait until every request has been decided
+task automatic wait_quiet(int limit = 20000);
+  int waited = 0;
+  while (!board.quiet(
+      request_queue.size()
+  ) && waited < limit) begin
+    @(negedge clk);
+    waited++;
+  end
+  if (waited >= limit) board.report_stuck(request_queue.size());
+endtask
+
+task automatic settle();
+  int waited = 0;
+  board.release_trackers(cycle);
+  wait_quiet();
+  board.release_trackers(cycle);
+  while (board.stub.free_count() != NUM_TRACKERS && waited < 1000) begin
+    @(negedge clk);
+    waited++;
+  end
+  repeat (4) @(negedge clk);
+endtask
+
+function automatic decision_t last_decision_of(bzd_req_t r);
+  decision_t none;
+  none.cycle = -1;
+  for (int k = board.decisions.size() - 1; k >= 0; k--)
+  if (board.decisions[k].req == r) return board.decisions[k];
+  return none;
+endfunction
+
+function automatic decision_t first_decision_of(bzd_req_t r);
+  decision_t none;
+  none.cycle = -1;
+  foreach (board.decisions[k]) if (board.decisions[k].req == r) return board.decisions[k];
+  return none;
+endfunction
+
+// Send two requests a fixed number of cycles apart and check the gap was met
+task automatic send_pair(bzd_req_t first, bzd_req_t second, int gap, string what);
+  int start = cycle + 2;
+  push_request(first, start);
+  push_request(second, start + gap);
+  repeat (gap + 8) @(negedge clk);
+  check(issue_cycle_of.exists(first) && issue_cycle_of.exists(second
+        ) && issue_cycle_of[second] - issue_cycle_of[first] == gap, $sformatf(
+        "%s: requests did not issue %0d cycles apart", what, gap));
+endtask
+
+// -------------------------------------------------------------------------------------------
+// Directed hazard cases
+
+task automatic case_extension_then_put(int gap, bit [SET_W-1:0] set);
+  bzd_req_t put;
+  send(make_req(OP_GETS, 4, block_addr(set, 0, 0)));
+  settle();
+  put = make_req((gap % 2) ? OP_PUTE : OP_PUTM, 4, block_addr(set, 0, 0));
+  send_pair(make_req(OP_GETS, 4, block_addr(set, 0, 1)), put, gap, "extension then Put");
+  settle();
+  check(board.dir.find_region_owner(set, block_addr(set, 0, 1), 7'd4
+        ) >= 0 && board.dir.find_region_bit(set, block_addr(set, 0, 0)) < 0,
+        "extension then Put left the wrong region entry");
+endtask
+
+task automatic case_two_misses(int gap, bit [SET_W-1:0] set);
+  for (int region = 0; region < NUM_WAYS - 2; region++)
+    push_request(make_req(OP_GETS, 10 + region, block_addr(set, region, 0)), 0);
+  settle();
+  send_pair(make_req(OP_GETS, 30, block_addr(set, 14, 0)), make_req(
+            OP_GETM, 31, block_addr(set, 15, 0)), gap, "two misses");
+  settle();
+  check(board.dir.count(set) == NUM_WAYS, $sformatf(
+        "two misses left %0d entries in set %0d", board.dir.count(set), set));
+endtask
+
+task automatic case_getm_then_gets(int gap, bit [SET_W-1:0] set);
+  bzd_req_t  getm = make_req(OP_GETM, 1, block_addr(set, 2, 3));
+  bzd_req_t  gets = make_req(OP_GETS, 2, block_addr(set, 2, 3));
+  decision_t first;
+  decision_t second;
+  board.stub.hold_all = 1;
+  send_pair(getm, gets, gap, "GetM then GetS");
+  first  = first_decision_of(getm);
+  second = first_decision_of(gets);
+  check(
+      first.cycle >= 0 && !first.parked && second.cycle >= 0 && second.parked && second.wait_kind == WAIT_TRACKER &&
+        second.tid == first.tid && second.gen == first.gen,
+      $sformatf("GetS %0d cycles behind a GetM did not park on its tracker", gap));
+  settle();
+  check(last_decision_of(gets).cycle >= 0 && !last_decision_of(gets).parked,
+        "GetS never decided after the GetM");
+endtask
+
+// Fill a set with region entries of distinct owners
+task automatic fill_set(bit [SET_W-1:0] set, int first_region, int count, int first_core);
+  for (int k = 0; k < count; k++)
+    push_request(make_req(OP_GETS, first_core + k, block_addr(set, first_region + k, 0)), 0);
+  settle();
+endtask
+
+// Lock entries by extending them with trackers that do not retire
+task automatic lock_regions(bit [SET_W-1:0] set, int first_region, int count, int first_core);
+  board.stub.hold_all = 1;
+  for (int k = 0; k < count; k++)
+    push_request(make_req(OP_GETS, first_core + k, block_addr(set, first_region + k, 1)), 0);
+  wait_quiet();
+endtask
+
+task automatic case_fold_then_lookup(int gap, bit [SET_W-1:0] set);
+  bzd_req_t  miss = make_req(OP_GETS, 30, block_addr(set, 15, 0));
+  bzd_req_t  probe = make_req(OP_GETS, 40, block_addr(set, 0, 0));
+  decision_t d;
+  if (mode_rlog == 0 || !mode_lazy) return;
+
+  // Block entry EM{3} and region entry {3} of one region
+  send(make_req(OP_GETS, 1, block_addr(set, 0, 0)));
+  settle();
+  send(make_req(OP_GETS, 2, block_addr(set, 0, 0)));
+  settle();
+  send(make_req(OP_GETM, 3, block_addr(set, 0, 0)));
+  settle();
+  send(make_req(OP_GETS, 3, block_addr(set, 0, 1)));
+  settle();
+
+  // Fill and lock the rest, then touch the region entry last so the block is the LRU victim
+  fill_set(set, 1, NUM_WAYS - 2, 10);
+  lock_regions(set, 1, NUM_WAYS - 2, 10);
+  send(make_req(OP_GETS, 3, block_addr(set, 0, 2)));
+  wait_quiet();
+  foreach (board.stub.trk[i])
+    if (board.stub.trk[i].active && board.stub.trk[i].data.requester == 3 && board.stub.trk[i].data.addr == block_addr(
+            set, 0, 2
+        ))
+      board.stub.trk[i].retire_cycle = cycle + 1;
+  repeat (4) @(negedge clk);
+
+  // Miss that folds the block, then a lookup of the folded block
+  send_pair(miss, probe, gap, "fold then lookup");
+  d = first_decision_of(miss);
+  check(d.cycle >= 0 && !d.parked && d.fold && d.victim == block_addr(set, 0, 0), $sformatf(
+        "fold case at gap %0d not reached: the miss %s",
+        gap,
+        (d.cycle < 0) ? "was not traced" : d.parked ? "parked" : d.fold ? "folded another block" :
+                  "evicted instead"
+        ));
+  settle();
+endtask
+
+task automatic case_miss_then_miss(int gap, bit [SET_W-1:0] set);
+  bzd_req_t  first = make_req(OP_GETS, 40, block_addr(set, 20, 0));
+  bzd_req_t  second = make_req(OP_GETS, 41, block_addr(set, 21, 0));
+  decision_t d1;
+  decision_t d2;
+  fill_set(set, 0, NUM_WAYS, 10);
+  lock_regions(set, 0, NUM_WAYS - 2, 10);
+  send_pair(first, second, gap, "miss then miss");
+  repeat (6) @(negedge clk);
+  d1 = first_decision_of(first);
+  d2 = first_decision_of(second);
+  check(d1.cycle >= 0 && !d1.parked && d1.evict, $sformatf(
+        "first miss at gap %0d did not evict", gap));
+  check(d2.cycle >= 0 && !d2.parked && d2.evict && d2.victim != d1.victim, $sformatf(
+        "second miss at gap %0d did not evict the other free entry", gap));
+  settle();
+endtask
+
+// Back-to-back lookups to one set, and a stream over one bank
+task automatic measure_rate(bzd_req_t stream[$], string what, real minimum);
+  int  first = NEVER;
+  int  last = 0;
+  real rate;
+  foreach (stream[k]) push_request(stream[k], cycle + 1);
+  wait_quiet();
+  foreach (stream[k]) begin
+    if (issue_cycle_of.exists(stream[k])) begin
+      if (issue_cycle_of[stream[k]] < first) first = issue_cycle_of[stream[k]];
+      if (issue_cycle_of[stream[k]] > last) last = issue_cycle_of[stream[k]];
+    end
+  end
+  rate = real'(stream.size()) / real'(last - first + 1);
+  $display("cycle %0d: %s: %0d lookups in %0d cycles, %.2f per cycle", cycle, what, stream.size(),
+           last - first + 1, rate);
+  check(rate >= minimum, $sformatf(
+        "%s: %.2f lookups per cycle, expected at least %.2f", what, rate, minimum));
+  settle();
+endtask
+
+task automatic case_rates();
+  bzd_req_t stream[$];
+  for (int k = 0; k < 32; k++)
+    stream.push_back(make_req(OP_GETS, 5, block_addr(10'd900, k / 8, k % 8)));
+  measure_rate(stream, "back-to-back lookups to one set", 1.0);
+  stream.delete();
+  for (int row = 1; row <= 48; row++)
+    stream.push_back(make_req(OP_GETS, 6, block_addr(bank_set(1, row), 30, 0)));
+  board.min_wb_free = WB_DEPTH;
+  measure_rate(stream, "stream over one bank", 0.45);
+  $display("cycle %0d: fewest free write slots in a bank during the stream: %0d", cycle,
+           board.min_wb_free);
+  check(board.min_wb_free <= PIPE_STAGES,
+        "the one-bank stream never brought a write buffer near full");
+endtask
+
+// Issue hold with the retry queue nearly full and then full
+task automatic case_retry_queue_hold();
+  bit [BADDR_W-1:0] hot = block_addr(10'd700, 0, 0);
+  bzd_req_t stream[$];
+  int start;
+  int issued_while_full = 0;
+  board.stub.hold_all = 1;
+  send(make_req(OP_GETM, 1, hot));
+  for (int core = 2; core < RETRY_DEPTH; core++) push_request(make_req(OP_GETS, core, hot), 0);
+  wait_quiet_issue();
+  check(board.stub.rq.size() == RETRY_DEPTH - 2, $sformatf(
+        "%0d entries parked behind the held GetM, expected 30", board.stub.rq.size()));
+
+  // New requests issue only while they cannot overflow the queue
+  for (int k = 0; k < 24; k++)
+    push_request(make_req(OP_GETS, 50, block_addr(10'd701 + k % 3, k / 3, 0)), 0);
+  start = cycle;
+  while (request_queue.size() > 0 && cycle - start < 2000) @(negedge clk);
+  $display("cycle %0d: 24 lookups beside a nearly full retry queue took %0d cycles", cycle,
+           cycle - start);
+  for (int core = 32; core < 34; core++) push_request(make_req(OP_GETS, core, hot), 0);
+  wait_quiet_issue();
+  check(board.stub.rq.size() == RETRY_DEPTH, $sformatf(
+        "retry queue holds %0d entries, expected 32", board.stub.rq.size()));
+  push_request(make_req(OP_GETS, 51, block_addr(10'd705, 0, 0)), 0);
+  repeat (40) begin
+    @(negedge clk);
+    if (req.valid && req.ready) issued_while_full++;
+  end
+  check(issued_while_full == 0, "a new request issued with the retry queue full");
+  settle();
+endtask
+
+// Wait until the request queue is empty and nothing is in the pipeline
+task automatic wait_quiet_issue();
+  int waited = 0;
+  while ((request_queue.size() > 0 || board.issued.size() > 0) && waited < 4000) begin
+    @(negedge clk);
+    waited++;
+  end
+  repeat (2) @(negedge clk);
+endtask
+
+// -------------------------------------------------------------------------------------------
+// Random traffic over a few sets
+
+bit [SET_W-1:0] random_sets[4] = '{10'd3, 10'd77, 10'd500, 10'd1001};
+int random_regions = 6;
+int random_set_count = 4;
+
+function automatic bit [BADDR_W-1:0] random_block();
+  int regions = (mode_rlog == 0) ? random_regions * 8 : random_regions;
+  return block_addr(
+      random_sets[$urandom_range(
+          random_set_count-1
+      )],
+      $urandom_range(
+          regions - 1
+      ),
+      $urandom_range(
+          (1 << mode_rlog) - 1)
+  );
+endfunction
+
+// A holder of the block from the reference, or any core
+function automatic int holder(bit [BADDR_W-1:0] addr);
+  int set = board.dir.set_of(addr);
+  int blk = board.dir.find_block(set, addr);
+  int region_index = board.dir.find_region_bit(set, addr);
+  if (blk >= 0) begin
+    int cores[$];
+    for (int c = 0; c < NUM_CORES; c++) if (board.dir.sets[set][blk].sharers[c]) cores.push_back(c);
+    return cores[$urandom_range(cores.size()-1)];
+  end
+  if (region_index >= 0) return board.dir.sets[set][region_index].owner;
+  return $urandom_range(7);
+endfunction
+
+function automatic bzd_req_t random_request();
+  bit [BADDR_W-1:0] addr = random_block();
+  int pick = $urandom_range(99);
+  int core = ($urandom_range(99) < 60) ? holder(addr) : $urandom_range(7);
+  if (pick < 35) return make_req(OP_GETS, $urandom_range(7), addr);
+  if (pick < 60) return make_req(OP_GETM, $urandom_range(7), addr);
+  if (pick < 70) return make_req(OP_UPGRADE, core, addr);
+  if (pick < 80) return make_req(OP_PUTS, core, addr);
+  if (pick < 90) return make_req(OP_PUTE, core, addr);
+  return make_req(OP_PUTM, core, addr);
+endfunction
+
+task automatic random_phase(string name, int count, int retire_min, int retire_max, int sets,
+                            int regions);
+  int sent = 0;
+  board.stub.retire_min = retire_min;
+  board.stub.retire_max = retire_max;
+  random_set_count = sets;
+  random_regions = regions;
+  $display("cycle %0d: phase %s, %0d requests", cycle, name, count);
+  while (sent < count) begin
+    @(negedge clk);
+    if (request_queue.size() < 3 && $urandom_range(99) < 70) begin
+      push_request(random_request(), cycle + $urandom_range(2));
+      sent++;
+    end
+  end
+  $display("cycle %0d: phase %s sent, %0d decided, %0d parks, %0d evictions, %0d folds, %0d errors",
+           cycle, name, board.dir.stat_decided, board.stat_parks, board.stat_evict,
+           board.stat_fold, board.errors + board.stub.errors);
+endtask
+
+task automatic run_random(int count);
+  string names[4] = '{"short trackers", "long trackers", "one hot set", "short trackers again"};
+  int retire_min[4] = '{3, 300, 60, 3};
+  int retire_max[4] = '{40, 700, 300, 40};
+  int sets[4] = '{4, 4, 1, 4};
+  int regions[4] = '{6, 24, 24, 6};
+  for (int phase = 0; phase < 4; phase++)
+    random_phase(names[phase], count / 4, retire_min[phase], retire_max[phase], sets[phase],
+                 regions[phase]);
+  board.stub.retire_min = 3;
+  board.stub.retire_max = 40;
+  settle();
+  check(
+      board.stat_parks_by_kind[WAIT_TRACKER] > 0 && board.stat_parks_by_kind[WAIT_SET] > 0 &&
+        board.stat_parks_by_kind[WAIT_FREE] > 0,
+      "a wait kind was never parked on");
+  check(
+      board.stat_evict > 0 && (board.paced_sent > 0 || mode_rlog == 0) &&
+        (board.stat_fold > 0 || !mode_lazy || mode_rlog == 0),
+      "no eviction, paced BackInv or fold in the random run");
+endtask
+
+// -------------------------------------------------------------------------------------------
+// Read-back: the macros after the buffers drain, then a GetM sweep through the pipeline
+
+task automatic dump_compare(string what);
+  int quiet = 0;
+  while (quiet < 4) begin
+    bit empty = 1;
+    @(negedge clk);
+    for (int bank = 0; bank < NUM_BANKS; bank++) if (arr.wb_free[bank] != WB_DEPTH) empty = 0;
+    quiet = empty ? quiet + 1 : 0;
+  end
+  ->dump_now;
+  #1;
+  board.compare_macros(what, dump_words);
+endtask
+
+
+task automatic sweep();
+  int blocks = 0;
+  foreach (board.dir.sets[set]) begin
+    for (int k = 0; k < board.dir.sets[set].size(); k++) begin
+      ref_entry_t e = board.dir.sets[set][k];
+      if (e.region) begin
+        for (int b = 0; b < GROUP_BLOCKS; b++) begin
+          if (e.presence[b]) begin
+            push_request(make_req(OP_GETM, SWEEP_CORE, {e.base[BADDR_W-1:4], 4'(b)}), 0);
+            blocks++;
+          end
+        end
+      end else begin
+        push_request(make_req(OP_GETM, SWEEP_CORE, e.base), 0);
+        blocks++;
+      end
+    end
+  end
+  $display("cycle %0d: GetM sweep over %0d tracked blocks", cycle, blocks);
+  settle();
+endtask
+
+task automatic finish_checks();
+  settle();
+  for (int pass = 0; pass < 2; pass++) begin
+    dump_compare((pass == 0) ? "end of test" : "after the sweep");
+    if (pass == 0) sweep();
+  end
+  repeat (20) @(negedge clk);
+  board.final_counts();
+endtask
+
+// Reset the whole slice in mid-traffic and restart it in another mode. A request is offered
+// in the first cycle after reset and must wait for the reset walk.
+task automatic reset_into_mode(bit [RLOG_W-1:0] rlog, bit hash, bit lazy);
+  bzd_req_t first;
+  @(negedge clk);
+  $display("cycle %0d: reset with %0d requests queued and %0d in flight", cycle,
+           request_queue.size(), board.issued.size());
+  rst_n = 1'b0;
+  request_queue.delete();
+  errors += board.errors + board.stub.errors;
+  checks += board.checks;
+  mode_rlog = rlog;
+  mode_hash = hash;
+  mode_lazy = lazy;
+  ctl.rlog = rlog;
+  ctl.hash = hash;
+  ctl.lazy = lazy;
+  board = new(HOME, rlog, hash, lazy);
+  board.verbose = $test$plusargs("verbose");
+  repeat (3) @(posedge clk);
+  #1;
+  rst_n = 1'b1;
+  first = make_req(OP_GETS, 1, block_addr(random_sets[0], 0, 0));
+  push_request(first, cycle);
+  $display("cycle %0d: out of reset in region size %0d, hash %0d, lazy merge %0d", cycle,
+           1 << rlog, hash, lazy);
+  wait_init();
+endtask
+
+task automatic run_hazards();
+  for (int gap = 1; gap <= 4; gap++) begin
+    $display("cycle %0d: same-set and same-block pairs %0d cycles apart", cycle, gap);
+    case_extension_then_put(gap, SET_W'(16 * gap + 1));
+    case_two_misses(gap, SET_W'(16 * gap + 2));
+    case_getm_then_gets(gap, SET_W'(16 * gap + 3));
+    case_fold_then_lookup(gap, SET_W'(16 * gap + 4));
+    case_miss_then_miss(gap, SET_W'(16 * gap + 5));
+  end
+  $display("cycle %0d: issue rates and holds", cycle);
+  case_rates();
+  case_retry_queue_hold();
+endtask
+
+// Parts of a run: 0 hazard cases, 1 random traffic, 2 traffic cut by a reset and then random
+// traffic in plain sparse mode with hashing. Each part ends with the read-back.
+task automatic run_test(string name);
+  int count;
+  int parts [$];
+  if (!$value$plusargs("requests=%d", count)) count = 6000;
+  if (name == "hazards") parts = '{0};
+  else if (name == "random") parts = '{1};
+  else parts = '{0, 1, 2};
+  foreach (parts[k]) begin
+    if (parts[k] == 2) begin
+      random_phase("traffic cut by a reset", 300, 3, 40, 4, 6);
+      reset_into_mode(3'd0, 1'b1, 1'b0);
+    end
+    if (parts[k] == 0) run_hazards();
+    else run_random((parts[k] == 2) ? count / 2 : count);
+    finish_checks();
+  end
+endtask

@@ -1,0 +1,21 @@
+# Lookup pipeline and directory array tests
+
+LOOKUP_TB_UNITS := rtl/dirarray rtl/lookup rtl/evict
+LOOKUP_TB_RTL := rtl/pkg/bzd_pkg.sv rtl/lib/bzd_secded_pkg.sv \
+  $(sort $(foreach unit,$(LOOKUP_TB_UNITS),$(wildcard $(unit)/*_pkg.sv))) \
+  $(sort $(wildcard rtl/sim/*.sv)) \
+  $(filter-out $(wildcard rtl/lib/*_chk.sv) rtl/lib/bzd_secded_pkg.sv,$(sort $(wildcard rtl/lib/*.sv))) \
+  $(sort $(wildcard rtl/if/*.sv)) \
+  $(filter-out %_chk.sv %_pkg.sv,$(sort $(foreach unit,$(LOOKUP_TB_UNITS),$(wildcard $(unit)/*.sv)))) \
+  rtl/protocol/bzd_proto_decide.sv \
+  $(sort $(wildcard rtl/lib/*_chk.sv) $(foreach unit,$(LOOKUP_TB_UNITS),$(wildcard $(unit)/*_chk.sv)))
+
+# Hazard cases, random traffic, then a reset in mid-traffic into plain sparse mode with hashing
+TESTS += lookup_unit
+
+lookup_unit_TOP := tb_bzd_lookup
+lookup_unit_SOURCES := $(LOOKUP_TB_RTL) dv/unit/lookup/bzd_lookup_ref.sv dv/unit/lookup/bzd_lookup_board.sv \
+  dv/unit/lookup/tb_bzd_lookup.sv
+lookup_unit_FLAGS := +incdir+dv/unit/lookup
+lookup_unit_ARGS := +test=all +requests=6000
+lookup_unit_SEEDS := 1 2 3
