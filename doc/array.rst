@@ -58,7 +58,8 @@ Word bits    Contents
 
 In a block entry, body bit ``68 + c`` is the sharer bit of core ``c``. In a
 region entry, bits 74:68 are the owner and bit ``75 + i`` is the presence bit
-of block ``i`` of the region's 16-block group, and bits 196:91 are zero.
+of block ``i`` of the region (its region block index), and bits 196:91 are
+zero. Only the low 2^k presence bits are used at a region size of 2^k blocks.
 
 Lookup
 ------

@@ -169,5 +169,6 @@ it came from the retry queue, the request, its set and classification, a stale
 or demotion outcome, and the entry it evicted or folded (``victim_addr`` is the
 block, or the first block of a region victim, ``victim_mask`` the present
 blocks of a region victim within its 16-block group, ``victim_owner`` the owner
-of an EM block or region victim). ``hit`` is the classification of the requested block itself, so a same-owner
+of an EM block or region victim). ``evict`` is set for an eviction and ``fold`` for a fold, never both.
+``hit`` is the classification of the requested block itself, so a same-owner
 extension reports HIT_NONE. The trace does not feed the design.
