@@ -267,6 +267,10 @@ Notes on the table:
 Tracker id and generation
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
+After reset every generation is 0, so the first use of a tracker carries 1,
+and a new transaction takes the lowest free tracker id. Several region
+evictions of one region (for different owners) can hold their locks at once.
+
 Every message that the slice sends on behalf of a transaction (ReadSend,
 GrantM, Inv, FwdGetS, FwdGetM, BackInv) carries the tracker id and generation
 of the transaction. The generation of a tracker increases by one (modulo 256)
@@ -415,7 +419,10 @@ An acknowledgement (InvAck, FwdAck, CompAck) or data message (FwdData, WbData)
 is accepted only when its tracker is active, its generation and address match,
 and its source is awaited: a snooped core that has not yet answered, the
 recorded owner for a region victim with the block's bit still pending, or the
-requester for a CompAck not yet received. Anything else is rejected. An
+requester for a CompAck not yet received. WbData is accepted only by an
+eviction or recovery tracker, never by a request tracker. InvAck is accepted
+only for an Inv or BackInv and must echo its mask, and FwdAck and FwdData only
+for a forward. Anything else is rejected. An
 Upgrade from the recorded owner is an Upgrade from a non-sharer (type 8).
 
 A message with a source id above 127 is dropped on either input. A malformed
