@@ -557,5 +557,11 @@ Storm                            every accepted request completes within 4,000 c
                                  when acknowledgements return within 200
 ================================ ======================================================
 
+The storm bound applies to traffic that spreads over blocks, such as every
+core streaming private regions into one set while two cores alternate stores
+inside one region. Requests that queue for one block are served one at a time
+in arrival order, so the last of many such requests waits for every earlier
+transaction of that block.
+
 Tracker occupancy is the number of cycles from a tracker's allocation at the
 decision to its retirement after the last acknowledgement and the CompAck.

@@ -342,6 +342,21 @@ top_perf         1          lookup and first-flit latency on free ports and  fai
                             one-bank streams (R10)
 top_modes        1          random traffic after a mode change to lazy       fails
                             merge off, plain sparse, and 16-block hashed
+top_races        1 2        GetS 1 to 4 cycles behind its region's           fails
+                            eviction; PutM crossing the BackInv of a block
+                            or region victim; PutE and PutM crossing
+                            FwdGetS and FwdGetM; fold target locked; full
+                            dirty 8- and 16-block region victims at PACE 8
+                            and 20; demotion with the owner's Put 1 to 4
+                            cycles behind; Upgrade crossing an Inv; two
+                            cores alternating stores in one region; every
+                            way of a set locked; each with its cover points
+top_storm        1          128 cores stream private regions into one set    passes
+                            (and into eight sets of one bank beside bursts
+                            that fill the retry queue, R3) while two cores
+                            alternate stores in one region, acks within 200
+                            cycles, worst acceptance to completion at most
+                            4,000 cycles
 ================ ========== ================================================ ===========
 
 ======================== ======================================================
@@ -354,6 +369,8 @@ top_perf                 throughput is 0.87 at occupancy 64 and 0.46 at 128,
                          with only 56 to 59 trackers in use at once
 top_modes                a MODE write on an idle slice starts no drain, so
                          STATUS never shows flushed
+top_races                the 16-block region victims need the same mode
+                         change and stop there
 ======================== ======================================================
 
 The top-level tests do not yet cover malformed flits, ECC injection and

@@ -11,6 +11,7 @@
 #include <string>
 
 #include "bzd_env.h"
+#include "bzd_races.h"
 #include "bzd_regs.h"
 #include "verilated.h"
 
@@ -590,7 +591,7 @@ struct TestCase {
 };
 
 std::vector<TestCase> tests() {
-  return {
+  std::vector<TestCase> list = {
       {"random", [](uint64_t seed) { return random_traffic(seed, RandomPlan{}, "random"); }},
       {"random_quiet",
        [](uint64_t seed) {
@@ -644,6 +645,8 @@ std::vector<TestCase> tests() {
       {"latency", latency},
       {"throughput", throughput},
   };
+  for (const auto& race : race_tests()) list.push_back({race.name, race.run});
+  return list;
 }
 
 // Groups that one make entry runs
@@ -653,6 +656,11 @@ const std::map<std::string, std::vector<std::string>>& groups() {
       {"perf", {"latency", "throughput"}},
       {"modes", {"random_modes"}},
       {"quiet", {"random_quiet"}},
+      {"races", {"race_victim_gets", "race_putm_backinv", "race_put_forward", "race_merge_locked",
+                 "race_full_region", "race_demotion_put", "race_upgrade_inv", "race_alternating",
+                 "race_locked_set"}},
+      {"races16", {"race_full_region16"}},
+      {"storm", {"storm_set", "storm_bank"}},
   };
   return table;
 }
