@@ -132,10 +132,12 @@ Retirement
 A tracker is finished when its count is zero, no CompAck is due, and no
 follow-up is owed or waiting in an output register. One finished tracker
 retires per cycle, chosen round robin from the tracker after the last one
-retired. A tracker retires in the cycle after its last acknowledgement or
-follow-up at the earliest, and its id can be allocated in the cycle after
-that. Every tracker
-needs at least one accepted message on response in, so one retirement per cycle
+retired. A tracker retires in the cycle in which its CompAck is accepted when
+that is its last event, and otherwise in the cycle after its last
+acknowledgement or follow-up at the earliest. A tracker that finished in an
+earlier cycle retires ahead of one whose CompAck arrives in the current cycle.
+Its id can be allocated in the cycle after it retires. Every tracker needs at
+least one accepted message on response in, so one retirement per cycle
 keeps up with response in. The retirement is broadcast to the retry queue in
 the next cycle with the tracker's id, generation and set.
 

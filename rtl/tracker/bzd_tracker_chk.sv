@@ -30,6 +30,7 @@ module bzd_tracker_chk
     input logic             update_valid,
     input logic [TRK_W-1:0] update_tid,
     input logic             update_count,
+    input logic             update_compack,
 
     // Follow-ups
     input logic         rsp_valid,
@@ -142,7 +143,10 @@ module bzd_tracker_chk
     assign alloc_hit[i] = (alloc_valid[0] && alloc_tid[0] == TRK_W'(i)) ||
         (alloc_valid[1] && alloc_tid[1] == TRK_W'(i));
     assign count = trk[i].count;
-    assign finished = (count == '0) && !compack_due[i] && !follow_pend[i] && !follow_busy[i];
+    // A CompAck accepted in the cycle counts, since the tracker retires at once
+    assign finished = (count == '0) &&
+        (!compack_due[i] || (update_valid && update_compack && update_tid == TRK_W'(i))) &&
+        !follow_pend[i] && !follow_busy[i];
     assign decrement = update_valid && update_count && update_tid == TRK_W'(i);
     assign pending_total = (trk[i].kind == TRK_EVICT_REGION) ? PENDING_W'($countones(
         trk[i].pending_blocks
@@ -213,33 +217,34 @@ module bzd_tracker_chk
 endmodule
 
 bind bzd_tracker bzd_tracker_chk u_bzd_tracker_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .active      (active),
-    .gen         (gen),
-    .trk         (trk),
-    .compack_due (compack_due),
-    .follow_pend (follow_pend),
-    .follow_busy (follow_busy),
-    .free_count  (free_count),
-    .alloc_valid (alloc_valid),
-    .alloc_data  (alloc_data),
-    .alloc_tid   (alloc_tid),
-    .ret_valid   (ret_valid),
-    .ret_tid     (ret_tid),
-    .ret_gen     (ret_gen),
-    .ack_valid   (ack_valid),
-    .ack_ready   (ack_ready),
-    .ack_accept  (ack_accept),
-    .update_valid(update_valid),
-    .update_tid  (update_tid),
-    .update_count(update_count),
-    .rsp_valid   (rsp_valid),
-    .rsp_ready   (rsp_ready),
-    .rsp_msg     (rsp_msg),
-    .llc_valid   (llc_valid),
-    .llc_ready   (llc_ready),
-    .llc_cmd     (llc_cmd),
-    .rq_valid    (rq_valid),
-    .rq_ready    (rq_ready)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .active        (active),
+    .gen           (gen),
+    .trk           (trk),
+    .compack_due   (compack_due),
+    .follow_pend   (follow_pend),
+    .follow_busy   (follow_busy),
+    .free_count    (free_count),
+    .alloc_valid   (alloc_valid),
+    .alloc_data    (alloc_data),
+    .alloc_tid     (alloc_tid),
+    .ret_valid     (ret_valid),
+    .ret_tid       (ret_tid),
+    .ret_gen       (ret_gen),
+    .ack_valid     (ack_valid),
+    .ack_ready     (ack_ready),
+    .ack_accept    (ack_accept),
+    .update_valid  (update_valid),
+    .update_tid    (update_tid),
+    .update_count  (update_count),
+    .update_compack(update_compack),
+    .rsp_valid     (rsp_valid),
+    .rsp_ready     (rsp_ready),
+    .rsp_msg       (rsp_msg),
+    .llc_valid     (llc_valid),
+    .llc_ready     (llc_ready),
+    .llc_cmd       (llc_cmd),
+    .rq_valid      (rq_valid),
+    .rq_ready      (rq_ready)
 );
