@@ -89,14 +89,14 @@ First review
      - major
      - No reservation at S1. A lookup without a tracker parks and wakes on the
        next retirement.
-     - ``top_perf`` occupancy sweep. It misses the target today and is listed
+     - ``top_throughput`` occupancy sweep. It misses the target today and is listed
        as a known issue.
    * - R10
      - A stream whose sets fall in one bank ran at half rate.
      - major
      - The bank is an XOR fold of the set index, and the one-bank rate is the
        stated budget.
-     - ``top_perf`` (stride of four sets, one-bank stream), ``lookup_unit``
+     - ``top_throughput`` (stride of four sets, one-bank stream), ``lookup_unit``
    * - R11
      - Requests held in the mesh across a mode switch were judged under the new
        mapping while another slice still tracked the block.

@@ -653,7 +653,8 @@ std::vector<TestCase> tests() {
 const std::map<std::string, std::vector<std::string>>& groups() {
   static const std::map<std::string, std::vector<std::string>> table = {
       {"directed", {"same_set", "same_block", "retry_full", "compack_first", "hostile_puts", "duplicate_acks"}},
-      {"perf", {"latency", "throughput"}},
+      {"perf", {"latency"}},
+      {"throughput", {"throughput"}},
       {"modes", {"random_modes"}},
       {"quiet", {"random_quiet"}},
       {"races", {"race_victim_gets", "race_putm_backinv", "race_put_forward", "race_merge_locked",

@@ -20,11 +20,12 @@ top_random_ARGS := +test=random
 top_random_SEEDS := 1 2 3 4
 
 # Groups that run the harness of top_random, to avoid building the design once per group
-TOP_SHARED_TESTS := top_directed top_perf top_modes top_quiet top_races top_races16 top_storm
+TOP_SHARED_TESTS := top_directed top_perf top_throughput top_modes top_quiet top_races top_races16 top_storm
 TESTS += $(TOP_SHARED_TESTS)
 
 top_directed_ARGS := +test=directed
 top_perf_ARGS := +test=perf
+top_throughput_ARGS := +test=throughput
 top_modes_ARGS := +test=modes
 top_quiet_ARGS := +test=quiet
 top_quiet_SEEDS := 1 2

@@ -78,10 +78,10 @@ the simulator and Verilator. `.ci/run` installs what is missing and calls it.
 | --- | --- | --- | --- |
 | lookup | 5 cycles | 5 cycles (S1 to S5, S1 in the cycle after request-in acceptance) | `make test-top_perf` |
 | request to first outbound flit | at most 8 cycles | 6 cycles on snoop out, response out and LLC request | `make test-top_perf` |
-| throughput, occupancy 37 cycles | 1 request per cycle | 1.00 | `make test-top_perf` |
-| throughput, occupancy 61 cycles | 1 request per cycle | 0.87 (missed) | `make test-top_perf` |
-| throughput, occupancy 125 cycles | 64 / 125 | 0.46 (missed) | `make test-top_perf` |
-| one-bank stream | half rate | 0.50 | `make test-top_perf` |
+| throughput, occupancy 37 cycles | 1 request per cycle | 1.00 | `make test-top_throughput` |
+| throughput, occupancy 61 cycles | 1 request per cycle | 0.87 (missed) | `make test-top_throughput` |
+| throughput, occupancy 125 cycles | 64 / 125 | 0.46 (missed) | `make test-top_throughput` |
+| one-bank stream | half rate | 0.50 | `make test-top_throughput` |
 | clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, worst setup slack +3 ps, hold +13 ps at the fast corner | `make synth` |
 | size | | 659,137 cells, 271,074 um2, 137,277 flip-flops, 64 + 2 macros | `make synth` |
 
