@@ -413,8 +413,8 @@ request to first flit, LLC request              8 cycles        6 cycles
 first LLC command beside writebacks, free       8 cycles        6 cycles
 port cycles only
 throughput at occupancy 37                      0.95            1.00
-throughput at occupancy 64                      0.95            0.87
-throughput at occupancy 128                     0.475           0.46
+throughput at occupancy 64                      0.95            0.954
+throughput at occupancy 128                     0.475           0.468
 stride of four sets, occupancy 37               0.95            1.00
 one-bank stream, occupancy 37                   0.475           0.50
 =============================================== =============== ===============
