@@ -74,15 +74,20 @@ build above on the same RTL.
 ========= ============== ========= ============== ============
 Unit      Module         Cells     Area (um2)     Flip-flops
 ========= ============== ========= ============== ============
-ingress   bzd_ingress       33,532        4,898.8        9,204
-dirarray  bzd_dirarray     398,047      235,036.6       87,228
-lookup    bzd_lookup        44,553        5,541.3        6,559
-tracker   bzd_tracker      116,621       16,494.1       21,131
-protocol  bzd_protocol      28,599        4,056.0        6,926
-evict     bzd_evict         33,939        4,517.4        5,392
-csr       bzd_csr            3,836          528.8          837
-total                      659,137      271,073.5      137,277
+ingress   bzd_ingress       33,575        4,947.7        9,204
+dirarray  bzd_dirarray     398,128      235,086.1       87,228
+lookup    bzd_lookup        43,171        5,464.3        6,559
+tracker   bzd_tracker      118,538       16,659.9       21,067
+protocol  bzd_protocol      28,816        4,060.9        6,926
+evict     bzd_evict         33,781        4,513.2        5,392
+csr       bzd_csr            3,699          523.9          837
+total                      659,714      271,256.3      137,213
 ========= ============== ========= ============== ============
+
+After a tracker now retires in the cycle of its last CompAck, the worst
+setup path by the layout estimate runs from the response-in event queue through
+acknowledgement screening to the tracker's free count (depth 56, +6 ps). The
+per-unit path tables below are from the run before that change.
 
 The dirarray area includes the macros, which take 176,671 um2 of the total.
 Standard cells take 94,403 um2.
@@ -92,8 +97,8 @@ Figure                              Value        Make target
 =================================== ============ =====================
 fakeram7_256x256 macros             64           ``synth``
 fakeregfile_128x64 macros           2            ``synth``
-Setup slack, layout estimate        +3 ps        ``synth``
-Worst hold slack, fast corner       +13.3 ps     ``synth``
+Setup slack, layout estimate        +6 ps        ``synth``
+Worst hold slack, fast corner       +12.9 ps     ``synth``
 Shortest period, speed build        1,610 ps     ``synth`` (speed)
 Setup margin at 2,780 ps, speed     1,170 ps     ``synth`` (speed)
 =================================== ============ =====================

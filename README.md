@@ -83,8 +83,8 @@ the simulator and Verilator. `.ci/run` installs what is missing and calls it.
 | throughput, occupancy 128 cycles | 64 / 128 = 0.50 | 0.468 (missed) | `make test-top_throughput` |
 | one-bank stream | half rate | 0.50 | `make test-top_throughput` |
 | storm, worst request completion | 4,000 cycles with acks within 200 | 502 cycles (one set), 594 cycles (one bank, retry queue full), PACE 8 | `make test-top_storm` |
-| clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, worst setup slack +3 ps, hold +13 ps at the fast corner | `make synth` |
-| size | | 659,137 cells, 271,074 um2, 137,277 flip-flops, 64 + 2 macros | `make synth` |
+| clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, worst setup slack +6 ps, hold +12.9 ps at the fast corner | `make synth` |
+| size | | 659,714 cells, 271,256 um2, 137,213 flip-flops, 64 + 2 macros | `make synth` |
 
 Throughput is met at 95% of min(1, 64 / occupancy). Figures are from seed 1
 under Verilator. Layout (`make pnr`) has not been run.
