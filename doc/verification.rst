@@ -381,6 +381,29 @@ The top-level tests do not yet cover malformed flits, ECC injection and
 recovery (R7), resets in mid-traffic (R12, R14) or mode changes under traffic
 (R11, R13). ``top_modes`` changes the mode only on an idle slice.
 
+The following cases are planned for the features that are not built yet.
+
+=============================== =====================================================
+Case                            Test
+=============================== =====================================================
+Recovery beside a grant in      A GetM extends core 1's region entry and its LLC data
+flight (design review D4)       is delayed. A lookup of another block of the set
+                                finds an uncorrectable body error on that entry. The
+                                recovery BackInvs must not reach core 1 before its
+                                CompAck, and a later GetS of the block must be
+                                forwarded or invalidate core 1, never granted E.
+Key word lost on one copy (D6)  Two bits flipped in key copy A of a region entry
+                                whose owner holds dirty blocks. The entry is still
+                                found through copy B, the error counts as corrected
+                                and is written back.
+Both key copies lost (D6)       Both copies flipped. The way is invalidated and
+                                logged as uncontained (type 12).
+Full dirty region, body lost    An uncorrectable body on a full, dirty 16-block
+(R7)                            region entry. One BackInv per core with the region
+                                mask, sixteen WbData, the lock held until the 128th
+                                InvAck.
+=============================== =====================================================
+
 ``top_random`` fails a seed that misses any of these cover points.
 
 ===================== ======================================================
