@@ -156,33 +156,8 @@ $(TEST_DIR)/%/verilator/results: FORCE
 	  "$(VERILATOR) $(if $($*_CPP),--cc --exe --build $(abspath $($*_CPP)),--binary --timing) $(VERILATOR_TEST_FLAGS) --top-module $($*_TOP) --Mdir $(@D)/obj -o sim $($*_FLAGS) $($*_SOURCES)" \
 	  "$(@D)/obj/sim $(VERILATOR_RUN_FLAGS) +verilator+seed+{seed} $($*_ARGS)"
 
-# Protocol models, outside CI. A model that runs past the time limit fails.
-
-MURPHI_MODELS := $(sort $(wildcard dv/formal/murphi/*.m))
-MODEL_DIR := $(BUILD)/model
-MODEL_TIME_LIMIT := 300
-
-model:
-	@command -v $(RUMUR) > /dev/null || { echo "model: rumur is not installed (apt-get install rumur)"; exit 1; }
-	@test -n "$(MURPHI_MODELS)" || { echo "model: no Murphi models in dv/formal/murphi"; exit 1; }
-	@mkdir -p $(MODEL_DIR)
-	@status=0; for model in $(MURPHI_MODELS); do \
-	  name=$$(basename $$model .m); \
-	  echo "MODEL $$name"; \
-	  if ! { $(RUMUR) --output $(MODEL_DIR)/$$name.c $$model && \
-	         $(CC) -std=c11 -O2 -mcx16 -o $(MODEL_DIR)/$$name $(MODEL_DIR)/$$name.c -lpthread; }; then \
-	    echo "FAIL $$name does not build"; status=1; continue; \
-	  fi; \
-	  timeout $(MODEL_TIME_LIMIT) $(MODEL_DIR)/$$name > $(MODEL_DIR)/$$name.log 2>&1; \
-	  result=$$?; \
-	  if [[ $$result -eq 0 ]]; then \
-	    echo "PASS $$name: $$(grep -A2 'State Space Explored' $(MODEL_DIR)/$$name.log | tail -n 1 | xargs)"; \
-	  elif [[ $$result -eq 124 ]]; then \
-	    echo "FAIL $$name ran past $(MODEL_TIME_LIMIT) s, see $(MODEL_DIR)/$$name.log"; status=1; \
-	  else \
-	    echo "FAIL $$name, see $(MODEL_DIR)/$$name.log"; status=1; \
-	  fi; \
-	done; exit $$status
+# Protocol models, outside CI
+include dv/formal/murphi/model.mk
 
 # Synthesis of the full design
 

@@ -322,8 +322,9 @@ The slice relies on the following behaviour of each private cache.
   core invalidates its copy.
 * On Data or GrantM, the core installs the block with the grant and sends
   CompAck to the home.
-* A core whose Upgrade crossed an Inv receives Data with grant M from the LLC
-  bank instead of GrantM.
+* A core whose Upgrade crossed an Inv receives Data with grant M instead of
+  GrantM, from the LLC bank or, when the block has a new owner by then, from
+  that owner after a FwdGetM.
 * Error: the request is dropped. For wrong home (after a mode change) the core
   sends it again to the home of the new mapping.
 
@@ -370,7 +371,10 @@ follows.
 * Requests for one block are decided in the order in which request in accepted
   them. A request that meets a lock, or an older request for the same block or
   region waiting in the retry queue, waits in the retry queue. Waiting requests
-  are retried oldest first and ahead of new requests.
+  are retried oldest first and ahead of new requests. A request that waits
+  behind an older waiting request of its block or region takes over that
+  request's wait condition, or is ready at once when the older one is being
+  retried.
 * Requests for different blocks of one region are decided in any order, except
   while the region is locked by an eviction. They then wait until the lock is
   released.

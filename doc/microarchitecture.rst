@@ -145,7 +145,8 @@ The five rules of the architecture are implemented as follows.
    retry entries (for a new request), free egress decision slots (two snoop
    slots per lookup) or free write slots of any bank are fewer than the lookups
    in S2 to S5 plus the one being issued. While the oldest waiting entry waits
-   for free trackers, no new request issues.
+   for free trackers, no new request issues. At S4 the free-tracker count is
+   reduced by the trackers that the decision in S5 takes in the same cycle.
 
 Egress order
 ------------

@@ -38,69 +38,69 @@ type
   Request: record
     core: Core;
     op: Op;
-    blk: Block;
+    block: Block;
   end;
 
   Entry: record
     valid: boolean;
-    fmt: Format;
-    blk: Block;
-    st: BlockState;
+    format: Format;
+    block: Block;
+    state: BlockState;
     sharers: array [Core] of boolean;
     owner: Core;
-    reg: Region;
-    pres: array [Slot] of boolean;
+    region: Region;
+    presence: array [Slot] of boolean;
   end;
 
   SetView: array [Way] of Entry;
   WayMask: array [Way] of boolean;
 
-  -- Tracker locks only; acknowledgements are abstracted into a free retirement
+  -- Trackers hold locks only and retire freely in place of acknowledgements
   TrackerEntry: record
     active: boolean;
     fresh: boolean;
     lock: LockKind;
-    blk: Block;
-    reg: Region;
+    block: Block;
+    region: Region;
     way: WayOpt;
   end;
 
   RetryEntry: record
-    req: Request;
+    request: Request;
     wait: WaitKind;
-    tid: Tracker;
+    tracker: Tracker;
   end;
 
   -- A lookup in S2 to S4
   Lookup: record
     valid: boolean;
-    req: Request;
-    rq: RetryIndex;
+    request: Request;
+    retry_slot: RetryIndex;
     view: SetView;
-    hit: boolean;
+    conflict: boolean;
     wait: WaitKind;
-    tid: Tracker;
+    tracker: Tracker;
     locked: WayMask;
   end;
 
   -- A decision in S5, and the one that left S5 a cycle ago
   Decision: record
     valid: boolean;
-    req: Request;
-    rq: RetryIndex;
+    request: Request;
+    retry_slot: RetryIndex;
     park: boolean;
     wait: WaitKind;
-    tid: Tracker;
+    tracker: Tracker;
     writes: WayMask;
     value: SetView;
     request_lock: boolean;
     request_way: WayOpt;
     evict: boolean;
     evict_lock: LockKind;
-    evict_blk: Block;
-    evict_reg: Region;
+    evict_block: Block;
+    evict_region: Region;
     fold: boolean;
-    fold_blk: Block;
+    fold_block: Block;
     demote: boolean;
   end;
 
@@ -109,7 +109,7 @@ type
     value: Entry;
   end;
 
-  History: record
+  HistoryRecord: record
     valid: boolean;
     age: Age;
     value: Entry;
@@ -118,21 +118,21 @@ type
 var
   Macro: SetView;
   WriteBuffer: record
-    n: 0..NumWays;
-    e: array [0..NumWays-1] of WriteRecord;
+    count: 0..NumWays;
+    entries: array [0..NumWays-1] of WriteRecord;
   end;
-  Hist: array [Way] of History;
-  Trk: array [Tracker] of TrackerEntry;
+  History: array [Way] of HistoryRecord;
+  Trackers: array [Tracker] of TrackerEntry;
   Retry: record
-    n: RetryIndex;
-    e: array [0..RetryDepth-1] of RetryEntry;
+    count: RetryIndex;
+    entries: array [0..RetryDepth-1] of RetryEntry;
   end;
   P2: Lookup;
   P3: Lookup;
   P4: Lookup;
   D5: Decision;
   Last: Decision;
-  RefDir: SetView;
+  Reference: SetView;
   Injected: BurstCount;
   SinceFirst: Elapsed;
   SinceLast: Elapsed;
@@ -157,17 +157,17 @@ begin
   if !x.valid then
     return true;
   endif;
-  if x.fmt != y.fmt then
+  if x.format != y.format then
     return false;
   endif;
-  if x.fmt = F_REGION then
-    return x.reg = y.reg & x.owner = y.owner &
-           forall s: Slot do x.pres[s] = y.pres[s] endforall;
+  if x.format = F_REGION then
+    return x.region = y.region & x.owner = y.owner &
+           forall s: Slot do x.presence[s] = y.presence[s] endforall;
   endif;
-  if x.blk != y.blk | x.st != y.st then
+  if x.block != y.block | x.state != y.state then
     return false;
   endif;
-  if x.st = B_EM then
+  if x.state = B_EM then
     return x.owner = y.owner;
   endif;
   return forall c: Core do x.sharers[c] = y.sharers[c] endforall;
@@ -179,13 +179,13 @@ function TrackWay(var d: SetView; b: Block): WayOpt;
 begin
   for w: Way do
     if d[w].valid then
-      if d[w].fmt = F_BLOCK then
-        if d[w].blk = b then
+      if d[w].format = F_BLOCK then
+        if d[w].block = b then
           return w;
         endif;
       else
-        if d[w].reg = RegionOf(b) then
-          if d[w].pres[SlotOf(b)] then
+        if d[w].region = RegionOf(b) then
+          if d[w].presence[SlotOf(b)] then
             return w;
           endif;
         endif;
@@ -199,8 +199,8 @@ function OwnWay(var d: SetView; c: Core; r: Region): WayOpt;
 begin
   for w: Way do
     if d[w].valid then
-      if d[w].fmt = F_REGION then
-        if d[w].reg = r & d[w].owner = c then
+      if d[w].format = F_REGION then
+        if d[w].region = r & d[w].owner = c then
           return w;
         endif;
       endif;
@@ -224,7 +224,7 @@ var n: 0..RegionSize;
 begin
   n := 0;
   for s: Slot do
-    if d[w].pres[s] then
+    if d[w].presence[s] then
       n := n + 1;
     endif;
   end;
@@ -236,7 +236,7 @@ begin
   if w = NumWays then
     return false;
   endif;
-  if d[w].fmt = F_REGION | d[w].st = B_EM then
+  if d[w].format = F_REGION | d[w].state = B_EM then
     return d[w].owner = c;
   endif;
   return false;
@@ -247,8 +247,8 @@ begin
   if w = NumWays then
     return false;
   endif;
-  if d[w].fmt = F_BLOCK then
-    if d[w].st = B_S then
+  if d[w].format = F_BLOCK then
+    if d[w].state = B_S then
       return d[w].sharers[c];
     endif;
   endif;
@@ -258,21 +258,21 @@ end;
 -- Decision planning on a view and a locked-way mask
 
 function NeedsNewWay(var d: SetView; q: Request): boolean;
-var tw: WayOpt; ow: WayOpt;
+var hit_way: WayOpt; own_way: WayOpt;
 begin
   if q.op = PUTX then
     return false;
   endif;
-  tw := TrackWay(d, q.blk);
-  ow := OwnWay(d, q.core, RegionOf(q.blk));
-  if tw = NumWays then
-    return ow = NumWays;
+  hit_way := TrackWay(d, q.block);
+  own_way := OwnWay(d, q.core, RegionOf(q.block));
+  if hit_way = NumWays then
+    return own_way = NumWays;
   endif;
-  if IsOwner(d, tw, q.core) then
+  if IsOwner(d, hit_way, q.core) then
     return false;
   endif;
-  if d[tw].fmt = F_REGION & PresentCount(d, tw) > 1 then
-    return q.op = GETS | ow = NumWays;
+  if d[hit_way].format = F_REGION & PresentCount(d, hit_way) > 1 then
+    return q.op = GETS | own_way = NumWays;
   endif;
   return false;
 end;
@@ -284,7 +284,8 @@ end;
 
 function VictimEligible(var d: SetView; var locked: WayMask; q: Request; v: Way): boolean;
 begin
-  return d[v].valid & !locked[v] & v != TrackWay(d, q.blk) & v != OwnWay(d, q.core, RegionOf(q.blk));
+  return d[v].valid & !locked[v] & v != TrackWay(d, q.block) &
+         v != OwnWay(d, q.core, RegionOf(q.block));
 end;
 
 function AnyVictim(var d: SetView; var locked: WayMask; q: Request): boolean;
@@ -294,17 +295,17 @@ end;
 
 function FoldWay(var d: SetView; var locked: WayMask; q: Request; v: Way): WayOpt;
 begin
-  if !LazyMerge | d[v].fmt != F_BLOCK then
+  if !LazyMerge | d[v].format != F_BLOCK then
     return NumWays;
   endif;
-  if d[v].st != B_EM then
+  if d[v].state != B_EM then
     return NumWays;
   endif;
   for w: Way do
     if w != v & d[w].valid then
-      if d[w].fmt = F_REGION then
-        if d[w].reg = RegionOf(d[v].blk) & d[w].owner = d[v].owner & !locked[w] &
-           w != TrackWay(d, q.blk) & w != OwnWay(d, q.core, RegionOf(q.blk)) then
+      if d[w].format = F_REGION then
+        if d[w].region = RegionOf(d[v].block) & d[w].owner = d[v].owner & !locked[w] &
+           w != TrackWay(d, q.block) & w != OwnWay(d, q.core, RegionOf(q.block)) then
           return w;
         endif;
       endif;
@@ -362,22 +363,22 @@ procedure RegionEntry(var e: Entry; o: Core; b: Block);
 begin
   undefine e;
   e.valid := true;
-  e.fmt := F_REGION;
+  e.format := F_REGION;
   e.owner := o;
-  e.reg := RegionOf(b);
+  e.region := RegionOf(b);
   for s: Slot do
-    e.pres[s] := false;
+    e.presence[s] := false;
   end;
-  e.pres[SlotOf(b)] := true;
+  e.presence[SlotOf(b)] := true;
 end;
 
 procedure OwnedBlock(var e: Entry; o: Core; b: Block);
 begin
   undefine e;
   e.valid := true;
-  e.fmt := F_BLOCK;
-  e.blk := b;
-  e.st := B_EM;
+  e.format := F_BLOCK;
+  e.block := b;
+  e.state := B_EM;
   e.owner := o;
 end;
 
@@ -385,25 +386,25 @@ procedure SharedPair(var e: Entry; o: Core; r: Core; b: Block);
 begin
   undefine e;
   e.valid := true;
-  e.fmt := F_BLOCK;
-  e.blk := b;
-  e.st := B_S;
+  e.format := F_BLOCK;
+  e.block := b;
+  e.state := B_S;
   for x: Core do
     e.sharers[x] := (x = o | x = r);
   end;
 end;
 
 procedure ClearBit(var e: Entry; b: Block);
-var any: boolean;
+var remaining: boolean;
 begin
-  e.pres[SlotOf(b)] := false;
-  any := false;
+  e.presence[SlotOf(b)] := false;
+  remaining := false;
   for s: Slot do
-    if e.pres[s] then
-      any := true;
+    if e.presence[s] then
+      remaining := true;
     endif;
   end;
-  if !any then
+  if !remaining then
     Invalid(e);
   endif;
 end;
@@ -412,45 +413,45 @@ end;
 -- ways written and the locks that S5 creates.
 procedure Decide(var view: SetView; var locked: WayMask; q: Request; v: Way; var d: Decision);
 var
-  tw: WayOpt;
-  ow: WayOpt;
-  fw: WayOpt;
-  fi: WayOpt;
+  hit_way: WayOpt;
+  own_way: WayOpt;
+  fold_way: WayOpt;
+  free_way: WayOpt;
   w: Way;
   o: Core;
   b: Block;
   c: Core;
-  any: boolean;
+  remaining: boolean;
 begin
-  b := q.blk;
+  b := q.block;
   c := q.core;
-  tw := TrackWay(view, b);
-  ow := OwnWay(view, c, RegionOf(b));
+  hit_way := TrackWay(view, b);
+  own_way := OwnWay(view, c, RegionOf(b));
 
   -- Way for a new entry, evicting or folding a victim when the set is full
-  fi := NumWays;
+  free_way := NumWays;
   if NeedsNewWay(view, q) then
-    fi := FirstInvalid(view);
-    if fi = NumWays then
-      fw := FoldWay(view, locked, q, v);
-      if fw != NumWays then
+    free_way := FirstInvalid(view);
+    if free_way = NumWays then
+      fold_way := FoldWay(view, locked, q, v);
+      if fold_way != NumWays then
         d.fold := true;
-        d.fold_blk := view[v].blk;
-        view[fw].pres[SlotOf(view[v].blk)] := true;
-        d.writes[fw] := true;
+        d.fold_block := view[v].block;
+        view[fold_way].presence[SlotOf(view[v].block)] := true;
+        d.writes[fold_way] := true;
       else
         d.evict := true;
-        if view[v].fmt = F_BLOCK then
+        if view[v].format = F_BLOCK then
           d.evict_lock := L_BLOCK;
-          d.evict_blk := view[v].blk;
+          d.evict_block := view[v].block;
         else
           d.evict_lock := L_REGION;
-          d.evict_reg := view[v].reg;
+          d.evict_region := view[v].region;
         endif;
       endif;
       Invalid(view[v]);
       d.writes[v] := true;
-      fi := v;
+      free_way := v;
     endif;
   endif;
 
@@ -458,65 +459,65 @@ begin
 
   case GETS, GETM:
     d.request_lock := true;
-    if IsOwner(view, tw, c) then
-      d.request_way := tw;
-    elsif tw = NumWays then
-      if ow != NumWays then
-        view[ow].pres[SlotOf(b)] := true;
-        w := ow;
+    if IsOwner(view, hit_way, c) then
+      d.request_way := hit_way;
+    elsif hit_way = NumWays then
+      if own_way != NumWays then
+        view[own_way].presence[SlotOf(b)] := true;
+        w := own_way;
       else
-        w := fi;
+        w := free_way;
         RegionEntry(view[w], c, b);
       endif;
       d.writes[w] := true;
       d.request_way := w;
-    elsif view[tw].fmt = F_BLOCK & view[tw].st = B_S then
+    elsif view[hit_way].format = F_BLOCK & view[hit_way].state = B_S then
       if q.op = GETS then
-        view[tw].sharers[c] := true;
+        view[hit_way].sharers[c] := true;
       else
-        OwnedBlock(view[tw], c, b);
+        OwnedBlock(view[hit_way], c, b);
       endif;
-      d.writes[tw] := true;
-      d.request_way := tw;
+      d.writes[hit_way] := true;
+      d.request_way := hit_way;
     else
-      o := view[tw].owner;
+      o := view[hit_way].owner;
       if q.op = GETS then
-        if view[tw].fmt = F_BLOCK then
-          SharedPair(view[tw], o, c, b);
-          w := tw;
+        if view[hit_way].format = F_BLOCK then
+          SharedPair(view[hit_way], o, c, b);
+          w := hit_way;
         else
           d.demote := true;
-          ClearBit(view[tw], b);
-          d.writes[tw] := true;
-          if !view[tw].valid then
-            w := tw;
+          ClearBit(view[hit_way], b);
+          d.writes[hit_way] := true;
+          if !view[hit_way].valid then
+            w := hit_way;
           else
-            w := fi;
+            w := free_way;
           endif;
           SharedPair(view[w], o, c, b);
         endif;
       else
-        if view[tw].fmt = F_BLOCK then
-          if ow != NumWays then
-            Invalid(view[tw]);
-            d.writes[tw] := true;
-            view[ow].pres[SlotOf(b)] := true;
-            w := ow;
+        if view[hit_way].format = F_BLOCK then
+          if own_way != NumWays then
+            Invalid(view[hit_way]);
+            d.writes[hit_way] := true;
+            view[own_way].presence[SlotOf(b)] := true;
+            w := own_way;
           else
-            RegionEntry(view[tw], c, b);
-            w := tw;
+            RegionEntry(view[hit_way], c, b);
+            w := hit_way;
           endif;
         else
-          ClearBit(view[tw], b);
-          d.writes[tw] := true;
-          if ow != NumWays then
-            view[ow].pres[SlotOf(b)] := true;
-            w := ow;
-          elsif !view[tw].valid then
-            w := tw;
+          ClearBit(view[hit_way], b);
+          d.writes[hit_way] := true;
+          if own_way != NumWays then
+            view[own_way].presence[SlotOf(b)] := true;
+            w := own_way;
+          elsif !view[hit_way].valid then
+            w := hit_way;
             RegionEntry(view[w], c, b);
           else
-            w := fi;
+            w := free_way;
             RegionEntry(view[w], c, b);
           endif;
         endif;
@@ -526,25 +527,25 @@ begin
     endif;
 
   case PUTX:
-    if IsSharer(view, tw, c) then
-      view[tw].sharers[c] := false;
-      any := false;
+    if IsSharer(view, hit_way, c) then
+      view[hit_way].sharers[c] := false;
+      remaining := false;
       for x: Core do
-        if view[tw].sharers[x] then
-          any := true;
+        if view[hit_way].sharers[x] then
+          remaining := true;
         endif;
       end;
-      if !any then
-        Invalid(view[tw]);
+      if !remaining then
+        Invalid(view[hit_way]);
       endif;
-      d.writes[tw] := true;
-    elsif IsOwner(view, tw, c) then
-      if view[tw].fmt = F_BLOCK then
-        Invalid(view[tw]);
+      d.writes[hit_way] := true;
+    elsif IsOwner(view, hit_way, c) then
+      if view[hit_way].format = F_BLOCK then
+        Invalid(view[hit_way]);
       else
-        ClearBit(view[tw], b);
+        ClearBit(view[hit_way], b);
       endif;
-      d.writes[tw] := true;
+      d.writes[hit_way] := true;
     endif;
   endswitch;
 
@@ -561,12 +562,12 @@ begin
   d.valid := false;
 end;
 
-procedure StartDecision(var d: Decision; q: Request; rq: RetryIndex);
+procedure StartDecision(var d: Decision; q: Request; retry_slot: RetryIndex);
 begin
   undefine d;
   d.valid := true;
-  d.req := q;
-  d.rq := rq;
+  d.request := q;
+  d.retry_slot := retry_slot;
   d.park := false;
   d.request_lock := false;
   d.request_way := NumWays;
@@ -588,13 +589,13 @@ end;
 
 function LockHits(t: Tracker; b: Block): boolean;
 begin
-  if !Trk[t].active then
+  if !Trackers[t].active then
     return false;
   endif;
-  if Trk[t].lock = L_REGION then
-    return Trk[t].reg = RegionOf(b);
+  if Trackers[t].lock = L_REGION then
+    return Trackers[t].region = RegionOf(b);
   endif;
-  return Trk[t].blk = b;
+  return Trackers[t].block = b;
 end;
 
 function ActiveTrackers(): 0..NumTrackers;
@@ -602,7 +603,7 @@ var n: 0..NumTrackers;
 begin
   n := 0;
   for t: Tracker do
-    if Trk[t].active then
+    if Trackers[t].active then
       n := n + 1;
     endif;
   end;
@@ -640,8 +641,8 @@ end;
 function OldestReady(): RetryIndex;
 begin
   for i: 0..RetryDepth-1 do
-    if i < Retry.n then
-      if Retry.e[i].wait = W_READY then
+    if i < Retry.count then
+      if Retry.entries[i].wait = W_READY then
         return i;
       endif;
     endif;
@@ -651,8 +652,9 @@ end;
 
 function Idle(): boolean;
 begin
-  return ActiveTrackers() = 0 & !P2.valid & !P3.valid & !P4.valid & !D5.valid & Retry.n = 0 & WriteBuffer.n = 0 &
-         forall w: Way do !Hist[w].valid endforall;
+  return ActiveTrackers() = 0 & !P2.valid & !P3.valid & !P4.valid & !D5.valid &
+         Retry.count = 0 & WriteBuffer.count = 0 &
+         forall w: Way do !History[w].valid endforall;
 end;
 
 -- A burst is two requests at a gap of one to four cycles, or three requests
@@ -702,7 +704,7 @@ var q: Request;
 begin
   q.core := c;
   q.op := o;
-  q.blk := b;
+  q.block := b;
   return q;
 end;
 
@@ -710,10 +712,10 @@ end;
 -- A Put comes from a recorded holder and a Get from a core that holds nothing.
 -- A GetM from a sharer writes its entry exactly as a GetM from another core.
 function Legal(q: Request): boolean;
-var tw: WayOpt; holds: boolean;
+var hit_way: WayOpt; holds: boolean;
 begin
-  tw := TrackWay(RefDir, q.blk);
-  holds := IsSharer(RefDir, tw, q.core) | IsOwner(RefDir, tw, q.core);
+  hit_way := TrackWay(Reference, q.block);
+  holds := IsSharer(Reference, hit_way, q.core) | IsOwner(Reference, hit_way, q.core);
   if q.op = PUTX then
     return holds;
   endif;
@@ -726,15 +728,15 @@ begin
   if OldestReady() != RetryDepth then
     return false;
   endif;
-  if Retry.n > 0 then
-    if Retry.e[0].wait = W_FREE then
+  if Retry.count > 0 then
+    if Retry.entries[0].wait = W_FREE then
       return false;
     endif;
   endif;
-  if RetryDepth - Retry.n < InFlight() + 1 then
+  if RetryDepth - Retry.count < InFlight() + 1 then
     return false;
   endif;
-  if WriteSlots - WriteBuffer.n < InFlight() + 1 then
+  if WriteSlots - WriteBuffer.count < InFlight() + 1 then
     return false;
   endif;
   return BurstOpen();
@@ -745,18 +747,18 @@ end;
 -- A lock that an atomic directory would see for this request
 function RefLocked(q: Request): boolean;
 begin
-  if exists t: Tracker do LockHits(t, q.blk) endexists then
+  if exists t: Tracker do LockHits(t, q.block) endexists then
     return true;
   endif;
   if D5.valid & !D5.park then
-    if D5.request_lock & D5.req.blk = q.blk then
+    if D5.request_lock & D5.request.block = q.block then
       return true;
     endif;
     if D5.evict then
       if D5.evict_lock = L_BLOCK then
-        return D5.evict_blk = q.blk;
+        return D5.evict_block = q.block;
       else
-        return D5.evict_reg = RegionOf(q.blk);
+        return D5.evict_region = RegionOf(q.block);
       endif;
     endif;
   endif;
@@ -764,20 +766,20 @@ begin
 end;
 
 -- An older request for the same block still undecided
-function RefOlderWaiting(q: Request; rq: RetryIndex): boolean;
+function RefOlderWaiting(q: Request; retry_slot: RetryIndex): boolean;
 var limit: RetryIndex;
 begin
-  if rq = RetryDepth then
-    limit := Retry.n;
-    if D5.valid & D5.park & D5.rq = RetryDepth & D5.req.blk = q.blk then
+  if retry_slot = RetryDepth then
+    limit := Retry.count;
+    if D5.valid & D5.park & D5.retry_slot = RetryDepth & D5.request.block = q.block then
       return true;
     endif;
   else
-    limit := rq;
+    limit := retry_slot;
   endif;
   for i: 0..RetryDepth-1 do
-    if i < limit & i < Retry.n then
-      if Retry.e[i].req.blk = q.blk then
+    if i < limit & i < Retry.count then
+      if Retry.entries[i].request.block = q.block then
         return true;
       endif;
     endif;
@@ -787,7 +789,7 @@ end;
 
 function RefWayLocked(w: Way): boolean;
 begin
-  if exists t: Tracker do Trk[t].active & Trk[t].way = w endexists then
+  if exists t: Tracker do Trackers[t].active & Trackers[t].way = w endexists then
     return true;
   endif;
   return D5.valid & !D5.park & D5.request_way = w;
@@ -796,12 +798,12 @@ end;
 -- Mark a younger lookup as a conflict
 procedure Mark(var l: Lookup; kind: WaitKind; t: Tracker);
 begin
-  if l.valid & !l.hit then
-    l.hit := true;
+  if l.valid & !l.conflict then
+    l.conflict := true;
     l.wait := kind;
-    undefine l.tid;
+    undefine l.tracker;
     if kind = W_TRACKER then
-      l.tid := t;
+      l.tracker := t;
     endif;
   endif;
 end;
@@ -812,24 +814,59 @@ begin
 end;
 
 procedure MarkFor(var l: Lookup; kind: WaitKind);
-var t: Tracker;
 begin
-  if l.valid & !l.hit then
-    l.hit := true;
+  if l.valid & !l.conflict then
+    l.conflict := true;
     l.wait := kind;
-    undefine l.tid;
+    undefine l.tracker;
   endif;
 end;
 
-procedure MarkLike(var l: Lookup; kind: WaitKind; var tid: Tracker);
+procedure MarkLike(var l: Lookup; kind: WaitKind; var tracker: Tracker);
 begin
-  if l.valid & !l.hit then
-    l.hit := true;
+  if l.valid & !l.conflict then
+    l.conflict := true;
     l.wait := kind;
-    undefine l.tid;
+    undefine l.tracker;
     if kind = W_TRACKER then
-      l.tid := tid;
+      l.tracker := tracker;
     endif;
+  endif;
+end;
+
+-- Apply the locks and park of the decision in S5 to a younger lookup
+procedure Broadcast(var l: Lookup; var t: Tracker; var evict_tracker: Tracker);
+begin
+  if !l.valid | !D5.valid then
+    return;
+  endif;
+  if D5.park then
+    if RegionOf(l.request.block) = RegionOf(D5.request.block) then
+      MarkLike(l, D5.wait, D5.tracker);
+    endif;
+    return;
+  endif;
+  if D5.request_lock then
+    if l.request.block = D5.request.block then
+      MarkOn(l, t);
+    endif;
+    if D5.request_way != NumWays then
+      l.locked[D5.request_way] := true;
+    endif;
+  endif;
+  if D5.evict then
+    if (D5.evict_lock = L_BLOCK & l.request.block = D5.evict_block) |
+       (D5.evict_lock = L_REGION & RegionOf(l.request.block) = D5.evict_region) then
+      MarkOn(l, evict_tracker);
+    endif;
+  endif;
+end;
+
+-- Follow the retry entries down when an older one is freed
+procedure ShiftSlot(var l: Lookup; freed: RetryIndex);
+begin
+  if l.valid & l.retry_slot != RetryDepth & l.retry_slot > freed then
+    l.retry_slot := l.retry_slot - 1;
   endif;
 end;
 
@@ -838,69 +875,69 @@ end;
 procedure RetryFree(i: RetryIndex);
 begin
   for j: 0..RetryDepth-2 do
-    if j >= i & j + 1 < Retry.n then
-      Retry.e[j] := Retry.e[j + 1];
+    if j >= i & j + 1 < Retry.count then
+      Retry.entries[j] := Retry.entries[j + 1];
     endif;
   end;
-  Retry.n := Retry.n - 1;
-  undefine Retry.e[Retry.n];
+  Retry.count := Retry.count - 1;
+  undefine Retry.entries[Retry.count];
 end;
 
 procedure RetryPark(var d: Decision);
 var i: RetryIndex;
 begin
-  if d.rq = RetryDepth then
-    assert Retry.n < RetryDepth "retry queue overflow";
-    i := Retry.n;
-    Retry.e[i].req := d.req;
-    Retry.n := Retry.n + 1;
+  if d.retry_slot = RetryDepth then
+    assert Retry.count < RetryDepth "retry queue overflow";
+    i := Retry.count;
+    Retry.entries[i].request := d.request;
+    Retry.count := Retry.count + 1;
   else
-    i := d.rq;
+    i := d.retry_slot;
   endif;
-  Retry.e[i].wait := d.wait;
-  undefine Retry.e[i].tid;
+  Retry.entries[i].wait := d.wait;
+  undefine Retry.entries[i].tracker;
   if d.wait = W_TRACKER then
-    if Trk[d.tid].active then
-      Retry.e[i].tid := d.tid;
+    if Trackers[d.tracker].active then
+      Retry.entries[i].tracker := d.tracker;
     else
-      Retry.e[i].wait := W_READY;
+      Retry.entries[i].wait := W_READY;
     endif;
   elsif d.wait = W_SET | d.wait = W_FREE then
     if ActiveTrackers() = 0 then
-      Retry.e[i].wait := W_READY;
+      Retry.entries[i].wait := W_READY;
     endif;
   endif;
 end;
 
--- Search at S2: locks, locked ways and older retry entries as sampled now,
--- added to what the broadcast of this cycle marked
+-- Search at S2 for locks, locked ways and older retry entries as they stand,
+-- adding to what the broadcast of this cycle marked
 procedure Search(var l: Lookup);
 var limit: RetryIndex;
 begin
   for w: Way do
-    if exists t: Tracker do Trk[t].active & Trk[t].way = w endexists then
+    if exists t: Tracker do Trackers[t].active & Trackers[t].way = w endexists then
       l.locked[w] := true;
     endif;
   end;
   for t: Tracker do
-    if LockHits(t, l.req.blk) then
+    if LockHits(t, l.request.block) then
       MarkOn(l, t);
     endif;
   end;
-  if l.rq = RetryDepth then
-    limit := Retry.n;
+  if l.retry_slot = RetryDepth then
+    limit := Retry.count;
   else
-    limit := l.rq;
+    limit := l.retry_slot;
   endif;
   for i: 0..RetryDepth-1 do
-    if i < limit & i < Retry.n then
-      if RegionOf(Retry.e[i].req.blk) = RegionOf(l.req.blk) then
-        if Retry.e[i].wait = W_TRACKER then
-          MarkOn(l, Retry.e[i].tid);
-        elsif Retry.e[i].wait = W_ISSUED then
+    if i < limit & i < Retry.count then
+      if RegionOf(Retry.entries[i].request.block) = RegionOf(l.request.block) then
+        if Retry.entries[i].wait = W_TRACKER then
+          MarkOn(l, Retry.entries[i].tracker);
+        elsif Retry.entries[i].wait = W_ISSUED then
           MarkFor(l, W_READY);
         else
-          MarkFor(l, Retry.e[i].wait);
+          MarkFor(l, Retry.entries[i].wait);
         endif;
       endif;
     endif;
@@ -913,13 +950,13 @@ procedure Cycle(inject: boolean; q: Request; choice: Way);
 var
   next: Decision;
   issued: Lookup;
-  reads: boolean;
+  array_read: boolean;
   t: Tracker;
-  te: Tracker;
+  evict_tracker: Tracker;
   found: boolean;
   r: WriteRecord;
   merged: boolean;
-  rq: RetryIndex;
+  retry_slot: RetryIndex;
   v: Way;
   marked: boolean;
 begin
@@ -929,12 +966,12 @@ begin
 
   -- S5 trackers for the decision, taken from the pool as it stands
   undefine t;
-  undefine te;
+  undefine evict_tracker;
   if D5.valid & !D5.park then
     found := false;
     if D5.request_lock then
       for x: Tracker do
-        if !found & !Trk[x].active then
+        if !found & !Trackers[x].active then
           t := x;
           found := true;
         endif;
@@ -944,8 +981,8 @@ begin
     if D5.evict then
       found := false;
       for x: Tracker do
-        if !found & !Trk[x].active & (!D5.request_lock | x != t) then
-          te := x;
+        if !found & !Trackers[x].active & (!D5.request_lock | x != t) then
+          evict_tracker := x;
           found := true;
         endif;
       end;
@@ -954,43 +991,13 @@ begin
   endif;
 
   -- S5 lock broadcast to S2, S3 and S4
-  marked := (P2.valid & P2.hit) | (P3.valid & P3.hit) | (P4.valid & P4.hit);
-  if D5.valid & D5.park then
-    if P2.valid & RegionOf(P2.req.blk) = RegionOf(D5.req.blk) then
-      MarkLike(P2, D5.wait, D5.tid);
-    endif;
-    if P3.valid & RegionOf(P3.req.blk) = RegionOf(D5.req.blk) then
-      MarkLike(P3, D5.wait, D5.tid);
-    endif;
-    if P4.valid & RegionOf(P4.req.blk) = RegionOf(D5.req.blk) then
-      MarkLike(P4, D5.wait, D5.tid);
-    endif;
-  elsif D5.valid then
-    if D5.request_lock then
-      if P2.valid & P2.req.blk = D5.req.blk then MarkOn(P2, t); endif;
-      if P3.valid & P3.req.blk = D5.req.blk then MarkOn(P3, t); endif;
-      if P4.valid & P4.req.blk = D5.req.blk then MarkOn(P4, t); endif;
-      if D5.request_way != NumWays then
-        if P2.valid then P2.locked[D5.request_way] := true; endif;
-        if P3.valid then P3.locked[D5.request_way] := true; endif;
-        if P4.valid then P4.locked[D5.request_way] := true; endif;
-      endif;
-    endif;
-    if D5.evict then
-      if D5.evict_lock = L_BLOCK then
-        if P2.valid & P2.req.blk = D5.evict_blk then MarkOn(P2, te); endif;
-        if P3.valid & P3.req.blk = D5.evict_blk then MarkOn(P3, te); endif;
-        if P4.valid & P4.req.blk = D5.evict_blk then MarkOn(P4, te); endif;
-      else
-        if P2.valid & RegionOf(P2.req.blk) = D5.evict_reg then MarkOn(P2, te); endif;
-        if P3.valid & RegionOf(P3.req.blk) = D5.evict_reg then MarkOn(P3, te); endif;
-        if P4.valid & RegionOf(P4.req.blk) = D5.evict_reg then MarkOn(P4, te); endif;
-      endif;
-    endif;
-  endif;
+  marked := (P2.valid & P2.conflict) | (P3.valid & P3.conflict) | (P4.valid & P4.conflict);
+  Broadcast(P2, t, evict_tracker);
+  Broadcast(P3, t, evict_tracker);
+  Broadcast(P4, t, evict_tracker);
 
   cover "lock broadcast marks a younger lookup"
-    !marked & ((P2.valid & P2.hit) | (P3.valid & P3.hit) | (P4.valid & P4.hit));
+    !marked & ((P2.valid & P2.conflict) | (P3.valid & P3.conflict) | (P4.valid & P4.conflict));
   cover "allocation broadcast locks the way of a younger lookup"
     D5.valid & !D5.park & D5.request_way != NumWays & (P2.valid | P3.valid | P4.valid);
 
@@ -998,78 +1005,81 @@ begin
   if P4.valid then
     for w: Way do
       if D5.valid & !D5.park & D5.writes[w] then
-        cover "S4 takes a changed entry from the decision in S5" !SameEntry(P4.view[w], D5.value[w]);
+        cover "S4 takes a changed entry from the decision in S5"
+          !SameEntry(P4.view[w], D5.value[w]);
         cover "S4 takes the younger of two decisions for one way"
           Last.valid & !Last.park & Last.writes[w];
         P4.view[w] := D5.value[w];
       elsif Last.valid & !Last.park & Last.writes[w] then
-        cover "S4 takes a changed entry from the decision out of S5" !SameEntry(P4.view[w], Last.value[w]);
+        cover "S4 takes a changed entry from the decision out of S5"
+          !SameEntry(P4.view[w], Last.value[w]);
         P4.view[w] := Last.value[w];
       endif;
     end;
 
     -- Victim collision with the decision in S5
-    marked := P4.hit;
+    marked := P4.conflict;
     if D5.valid & !D5.park then
       if D5.evict then
-        if (D5.evict_lock = L_BLOCK & D5.evict_blk = P4.req.blk) |
-           (D5.evict_lock = L_REGION & D5.evict_reg = RegionOf(P4.req.blk)) then
-          MarkOn(P4, te);
+        if (D5.evict_lock = L_BLOCK & D5.evict_block = P4.request.block) |
+           (D5.evict_lock = L_REGION & D5.evict_region = RegionOf(P4.request.block)) then
+          MarkOn(P4, evict_tracker);
         endif;
       endif;
-      if D5.fold & D5.fold_blk = P4.req.blk then
+      if D5.fold & D5.fold_block = P4.request.block then
         MarkFor(P4, W_READY);
       endif;
-      if D5.demote & D5.req.blk = P4.req.blk then
+      if D5.demote & D5.request.block = P4.request.block then
         MarkOn(P4, t);
       endif;
     endif;
-    cover "victim collision parks a lookup" !marked & P4.hit;
+    cover "victim collision parks a lookup" !marked & P4.conflict;
 
     -- Compare with the atomic directory. A lookup that parks on a lock uses no
     -- entry, so only the others must see the set as it is.
-    if !P4.hit then
+    if !P4.conflict then
       for w: Way do
-        assert SameEntry(P4.view[w], RefDir[w]) "decision sees a set that differs from the atomic directory";
+        assert SameEntry(P4.view[w], Reference[w])
+          "decision sees a set that differs from the atomic directory";
       end;
     endif;
-    if RefLocked(P4.req) then
-      assert P4.hit "lock missed";
+    if RefLocked(P4.request) then
+      assert P4.conflict "lock missed";
     endif;
-    if RefOlderWaiting(P4.req, P4.rq) then
-      assert P4.hit "request passed an older request for its block";
+    if RefOlderWaiting(P4.request, P4.retry_slot) then
+      assert P4.conflict "request passed an older request for its block";
     endif;
 
     -- S4 decision
-    StartDecision(next, P4.req, P4.rq);
-    if P4.hit then
+    StartDecision(next, P4.request, P4.retry_slot);
+    if P4.conflict then
       next.park := true;
       next.wait := P4.wait;
       if P4.wait = W_TRACKER then
-        next.tid := P4.tid;
+        next.tracker := P4.tracker;
       endif;
       cover "lookup parked on a lock" true;
-    elsif NeedsVictim(P4.view, P4.req) & !AnyVictim(P4.view, P4.locked, P4.req) then
+    elsif NeedsVictim(P4.view, P4.request) & !AnyVictim(P4.view, P4.locked, P4.request) then
       next.park := true;
       next.wait := W_SET;
       cover "every way locked" true;
-    elsif TrackersNeeded(P4.view, P4.locked, P4.req, PickVictim(P4.view, P4.locked, P4.req, v)) >
-          FreeAtS4() then
+    elsif TrackersNeeded(P4.view, P4.locked, P4.request,
+                         PickVictim(P4.view, P4.locked, P4.request, v)) > FreeAtS4() then
       next.park := true;
       next.wait := W_FREE;
       cover "too few trackers" true;
     else
-      v := PickVictim(P4.view, P4.locked, P4.req, v);
-      if NeedsVictim(P4.view, P4.req) then
+      v := PickVictim(P4.view, P4.locked, P4.request, v);
+      if NeedsVictim(P4.view, P4.request) then
         assert !RefWayLocked(v) "way of an older decision chosen as a victim";
       endif;
-      Decide(P4.view, P4.locked, P4.req, v, next);
+      Decide(P4.view, P4.locked, P4.request, v, next);
       for w: Way do
         if next.writes[w] then
-          RefDir[w] := next.value[w];
+          Reference[w] := next.value[w];
         endif;
       end;
-      cover "decision of a retried request" next.rq != RetryDepth;
+      cover "decision of a retried request" next.retry_slot != RetryDepth;
       cover "decision with an eviction" next.evict;
       cover "decision with a fold" next.fold;
       cover "decision with a demotion" next.demote;
@@ -1079,16 +1089,16 @@ begin
   -- S3 patch from the write buffer and its history
   if P3.valid then
     for w: Way do
-      if Hist[w].valid then
-        cover "S3 takes a changed entry from the history" !SameEntry(P3.view[w], Hist[w].value);
-        P3.view[w] := Hist[w].value;
+      if History[w].valid then
+        cover "S3 takes a changed entry from the history" !SameEntry(P3.view[w], History[w].value);
+        P3.view[w] := History[w].value;
       endif;
     end;
     for i: 0..NumWays-1 do
-      if i < WriteBuffer.n then
+      if i < WriteBuffer.count then
         cover "S3 takes a changed entry from the write buffer"
-          !SameEntry(P3.view[WriteBuffer.e[i].way], WriteBuffer.e[i].value);
-        P3.view[WriteBuffer.e[i].way] := WriteBuffer.e[i].value;
+          !SameEntry(P3.view[WriteBuffer.entries[i].way], WriteBuffer.entries[i].value);
+        P3.view[WriteBuffer.entries[i].way] := WriteBuffer.entries[i].value;
       endif;
     end;
   endif;
@@ -1099,61 +1109,61 @@ begin
   endif;
 
   -- S1 issue, oldest ready retry first
-  reads := false;
-  rq := OldestReady();
-  if rq != RetryDepth then
+  array_read := false;
+  retry_slot := OldestReady();
+  if retry_slot != RetryDepth then
     issued.valid := true;
-    issued.req := Retry.e[rq].req;
-    issued.rq := rq;
-    Retry.e[rq].wait := W_ISSUED;
-    reads := true;
+    issued.request := Retry.entries[retry_slot].request;
+    issued.retry_slot := retry_slot;
+    Retry.entries[retry_slot].wait := W_ISSUED;
+    array_read := true;
   elsif inject & MayIssueNew() then
     issued.valid := true;
-    issued.req := q;
-    issued.rq := RetryDepth;
-    reads := true;
+    issued.request := q;
+    issued.retry_slot := RetryDepth;
+    array_read := true;
   endif;
-  if reads then
+  if array_read then
     issued.view := Macro;
-    issued.hit := false;
+    issued.conflict := false;
     for w: Way do
       issued.locked[w] := false;
     end;
   endif;
 
   -- Burst pacing
-  BurstTick(issued.valid & issued.rq = RetryDepth);
+  BurstTick(issued.valid & issued.retry_slot = RetryDepth);
 
-  -- End of cycle: history ages, then one buffered write drains when the bank is not read
+  -- Age the history, then drain one buffered write when the bank is not read
   for w: Way do
-    if Hist[w].valid then
-      if Hist[w].age + 1 = HistoryCycles then
-        undefine Hist[w];
-        Hist[w].valid := false;
+    if History[w].valid then
+      if History[w].age + 1 = HistoryCycles then
+        undefine History[w];
+        History[w].valid := false;
       else
-        Hist[w].age := Hist[w].age + 1;
+        History[w].age := History[w].age + 1;
       endif;
     endif;
   end;
-  if !reads & WriteBuffer.n > 0 then
-    r := WriteBuffer.e[0];
+  if !array_read & WriteBuffer.count > 0 then
+    r := WriteBuffer.entries[0];
     Macro[r.way] := r.value;
-    undefine Hist[r.way];
-    Hist[r.way].valid := true;
-    Hist[r.way].age := 0;
-    Hist[r.way].value := r.value;
+    undefine History[r.way];
+    History[r.way].valid := true;
+    History[r.way].age := 0;
+    History[r.way].value := r.value;
     for i: 0..NumWays-2 do
-      if i + 1 < WriteBuffer.n then
-        WriteBuffer.e[i] := WriteBuffer.e[i + 1];
+      if i + 1 < WriteBuffer.count then
+        WriteBuffer.entries[i] := WriteBuffer.entries[i + 1];
       endif;
     end;
-    WriteBuffer.n := WriteBuffer.n - 1;
-    undefine WriteBuffer.e[WriteBuffer.n];
+    WriteBuffer.count := WriteBuffer.count - 1;
+    undefine WriteBuffer.entries[WriteBuffer.count];
   endif;
 
-  -- End of cycle: S5 captures its record, trackers and retry-queue change
+  -- Capture the record, trackers and retry-queue changes of S5
   for tr: Tracker do
-    Trk[tr].fresh := false;
+    Trackers[tr].fresh := false;
   end;
   if D5.valid then
     if D5.park then
@@ -1163,49 +1173,49 @@ begin
         if D5.writes[w] then
           merged := false;
           for i: 0..NumWays-1 do
-            if i < WriteBuffer.n then
-              if WriteBuffer.e[i].way = w then
-                WriteBuffer.e[i].value := D5.value[w];
+            if i < WriteBuffer.count then
+              if WriteBuffer.entries[i].way = w then
+                WriteBuffer.entries[i].value := D5.value[w];
                 merged := true;
               endif;
             endif;
           end;
           if !merged then
-            assert WriteBuffer.n < NumWays "write buffer overflow";
-            WriteBuffer.e[WriteBuffer.n].way := w;
-            WriteBuffer.e[WriteBuffer.n].value := D5.value[w];
-            WriteBuffer.n := WriteBuffer.n + 1;
+            assert WriteBuffer.count < NumWays "write buffer overflow";
+            WriteBuffer.entries[WriteBuffer.count].way := w;
+            WriteBuffer.entries[WriteBuffer.count].value := D5.value[w];
+            WriteBuffer.count := WriteBuffer.count + 1;
           endif;
         endif;
       end;
       if D5.request_lock then
-        undefine Trk[t];
-        Trk[t].active := true;
-        Trk[t].fresh := true;
-        Trk[t].lock := L_BLOCK;
-        Trk[t].blk := D5.req.blk;
-        Trk[t].way := D5.request_way;
+        undefine Trackers[t];
+        Trackers[t].active := true;
+        Trackers[t].fresh := true;
+        Trackers[t].lock := L_BLOCK;
+        Trackers[t].block := D5.request.block;
+        Trackers[t].way := D5.request_way;
       endif;
       if D5.evict then
-        undefine Trk[te];
-        Trk[te].active := true;
-        Trk[te].fresh := true;
-        Trk[te].lock := D5.evict_lock;
-        Trk[te].way := NumWays;
+        undefine Trackers[evict_tracker];
+        Trackers[evict_tracker].active := true;
+        Trackers[evict_tracker].fresh := true;
+        Trackers[evict_tracker].lock := D5.evict_lock;
+        Trackers[evict_tracker].way := NumWays;
         if D5.evict_lock = L_BLOCK then
-          Trk[te].blk := D5.evict_blk;
+          Trackers[evict_tracker].block := D5.evict_block;
         else
-          Trk[te].reg := D5.evict_reg;
+          Trackers[evict_tracker].region := D5.evict_region;
         endif;
       endif;
-      if D5.rq != RetryDepth then
-        RetryFree(D5.rq);
-        if P2.valid & P2.rq != RetryDepth & P2.rq > D5.rq then P2.rq := P2.rq - 1; endif;
-        if P3.valid & P3.rq != RetryDepth & P3.rq > D5.rq then P3.rq := P3.rq - 1; endif;
-        if P4.valid & P4.rq != RetryDepth & P4.rq > D5.rq then P4.rq := P4.rq - 1; endif;
-        if next.valid & next.rq != RetryDepth & next.rq > D5.rq then next.rq := next.rq - 1; endif;
-        if issued.valid & issued.rq != RetryDepth & issued.rq > D5.rq then
-          issued.rq := issued.rq - 1;
+      if D5.retry_slot != RetryDepth then
+        RetryFree(D5.retry_slot);
+        ShiftSlot(P2, D5.retry_slot);
+        ShiftSlot(P3, D5.retry_slot);
+        ShiftSlot(P4, D5.retry_slot);
+        ShiftSlot(issued, D5.retry_slot);
+        if next.valid & next.retry_slot != RetryDepth & next.retry_slot > D5.retry_slot then
+          next.retry_slot := next.retry_slot - 1;
         endif;
       endif;
     endif;
@@ -1228,17 +1238,17 @@ end;
 
 procedure Retire(t: Tracker);
 begin
-  undefine Trk[t];
-  Trk[t].active := false;
-  Trk[t].fresh := false;
+  undefine Trackers[t];
+  Trackers[t].active := false;
+  Trackers[t].fresh := false;
   for i: 0..RetryDepth-1 do
-    if i < Retry.n then
-      if Retry.e[i].wait = W_SET | Retry.e[i].wait = W_FREE then
-        Retry.e[i].wait := W_READY;
-      elsif Retry.e[i].wait = W_TRACKER then
-        if Retry.e[i].tid = t then
-          Retry.e[i].wait := W_READY;
-          undefine Retry.e[i].tid;
+    if i < Retry.count then
+      if Retry.entries[i].wait = W_SET | Retry.entries[i].wait = W_FREE then
+        Retry.entries[i].wait := W_READY;
+      elsif Retry.entries[i].wait = W_TRACKER then
+        if Retry.entries[i].tracker = t then
+          Retry.entries[i].wait := W_READY;
+          undefine Retry.entries[i].tracker;
         endif;
       endif;
     endif;
@@ -1251,19 +1261,19 @@ startstate
 begin
   for w: Way do
     Invalid(Macro[w]);
-    Invalid(RefDir[w]);
-    undefine Hist[w];
-    Hist[w].valid := false;
+    Invalid(Reference[w]);
+    undefine History[w];
+    History[w].valid := false;
   end;
   undefine WriteBuffer;
-  WriteBuffer.n := 0;
+  WriteBuffer.count := 0;
   for t: Tracker do
-    undefine Trk[t];
-    Trk[t].active := false;
-    Trk[t].fresh := false;
+    undefine Trackers[t];
+    Trackers[t].active := false;
+    Trackers[t].fresh := false;
   end;
   undefine Retry;
-  Retry.n := 0;
+  Retry.count := 0;
   EmptyLookup(P2);
   EmptyLookup(P3);
   EmptyLookup(P4);
@@ -1284,7 +1294,7 @@ ruleset c: Core; o: Op; b: Block; v: Way do
   begin
     q.core := c;
     q.op := o;
-    q.blk := b;
+    q.block := b;
     Cycle(true, q, v);
   end;
 end;
@@ -1305,7 +1315,7 @@ end;
 -- only remove a conflict that a lookup sampled, which then parks ready at once.
 ruleset t: Tracker do
   rule "retire tracker"
-    Trk[t].active & !Trk[t].fresh & !P2.valid & !P3.valid & !P4.valid & !D5.valid
+    Trackers[t].active & !Trackers[t].fresh & !P2.valid & !P3.valid & !P4.valid & !D5.valid
   ==>
   begin
     Retire(t);
@@ -1317,7 +1327,7 @@ function LockedWays(): WayMask;
 var m: WayMask;
 begin
   for w: Way do
-    m[w] := exists t: Tracker do Trk[t].active & Trk[t].way = w endexists;
+    m[w] := exists t: Tracker do Trackers[t].active & Trackers[t].way = w endexists;
   end;
   return m;
 end;
@@ -1326,7 +1336,7 @@ function WarmOk(q: Request; v: Way): boolean;
 var locked: WayMask;
 begin
   locked := LockedWays();
-  if exists t: Tracker do LockHits(t, q.blk) endexists then
+  if exists t: Tracker do LockHits(t, q.block) endexists then
     return false;
   endif;
   if !ChoiceOk(Macro, locked, q, v) then
@@ -1348,19 +1358,20 @@ ruleset c: Core; o: Op; b: Block; v: Way do
     locked := LockedWays();
     StartDecision(d, q, RetryDepth);
     Decide(Macro, locked, q, v, d);
-    RefDir := Macro;
+    Reference := Macro;
   end;
 end;
 
 -- Invariants
 
 invariant "set and write buffer agree with the atomic directory when idle"
-  Idle() -> forall w: Way do SameEntry(Macro[w], RefDir[w]) endforall;
+  Idle() -> forall w: Way do SameEntry(Macro[w], Reference[w]) endforall;
 
 invariant "no two trackers lock one block"
   forall t: Tracker do
     forall u: Tracker do
-      t != u & Trk[t].active & Trk[u].active & Trk[t].lock = L_BLOCK & Trk[u].lock = L_BLOCK ->
-        Trk[t].blk != Trk[u].blk
+      t != u & Trackers[t].active & Trackers[u].active &
+      Trackers[t].lock = L_BLOCK & Trackers[u].lock = L_BLOCK ->
+        Trackers[t].block != Trackers[u].block
     endforall
   endforall;

@@ -12,8 +12,8 @@ const
   CacheLines: 2;
   WriteOnlyBlock: 2;
 
-  SnpDepth: NumBlocks;
-  RspInDepth: 2 * NumBlocks;
+  SnoopDepth: NumBlocks;
+  ResponseDepth: 2 * NumBlocks;
   RetryDepth: NumCores;
 
 type
@@ -30,108 +30,108 @@ type
   -- copy or a dirty copy in the writeback buffer.
   CacheState: enum { C_I, C_S, C_E, C_M, C_IS, C_IM, C_SM, C_PN, C_PC, C_PD };
 
-  ReqOp: enum { GETS, GETM, UPGRADE, PUTS, PUTE, PUTM };
-  SnpOp: enum { INV, FWDGETS, FWDGETM, BACKINV };
-  RspInOp: enum { INVACK, FWDACK, FWDDATA, WBDATA };
+  RequestOp: enum { GETS, GETM, UPGRADE, PUTS, PUTE, PUTM };
+  SnoopOp: enum { INV, FWDGETS, FWDGETM, BACKINV };
+  ResponseOp: enum { INVACK, FWDACK, FWDDATA, WBDATA };
   Grant: enum { G_S, G_E, G_M };
 
   Format: enum { F_BLOCK, F_REGION };
   BlockState: enum { B_S, B_EM };
-  TrackerKind: enum { K_REQ, K_EVICT_BLOCK, K_EVICT_REGION };
-  Follow: enum { FO_NONE, FO_READSEND, FO_GRANTM, FO_FWD };
+  TrackerKind: enum { K_REQUEST, K_EVICT_BLOCK, K_EVICT_REGION };
+  Follow: enum { FOLLOW_NONE, FOLLOW_READSEND, FOLLOW_GRANTM, FOLLOW_FORWARD };
   WaitKind: enum { W_TRACKER, W_SET, W_FREE, W_READY };
 
   -- Data is tracked as whether a copy equals the last store
   Line: record
-    st: CacheState;
-    cur: boolean;
+    state: CacheState;
+    current: boolean;
   end;
 
-  ReqMsg: record
-    op: ReqOp;
-    blk: Block;
-    cur: boolean;
+  RequestMsg: record
+    op: RequestOp;
+    block: Block;
+    current: boolean;
   end;
 
-  SnpMsg: record
-    op: SnpOp;
-    blk: Block;
-    trk: Tracker;
+  SnoopMsg: record
+    op: SnoopOp;
+    block: Block;
+    tracker: Tracker;
     requester: Core;
   end;
 
-  RspInMsg: record
-    op: RspInOp;
-    blk: Block;
-    trk: Tracker;
-    sent: boolean;
-    cur: boolean;
+  ResponseMsg: record
+    op: ResponseOp;
+    block: Block;
+    tracker: Tracker;
+    data_sent: boolean;
+    current: boolean;
   end;
 
   DataMsg: record
     valid: boolean;
     grant: Grant;
-    cur: boolean;
-    trk: Tracker;
+    current: boolean;
+    tracker: Tracker;
   end;
 
-  SnpQueue: record
-    n: 0..SnpDepth;
-    e: array [0..SnpDepth-1] of SnpMsg;
+  SnoopQueue: record
+    count: 0..SnoopDepth;
+    entries: array [0..SnoopDepth-1] of SnoopMsg;
   end;
 
-  RspInQueue: record
-    n: 0..RspInDepth;
-    e: array [0..RspInDepth-1] of RspInMsg;
+  ResponseQueue: record
+    count: 0..ResponseDepth;
+    entries: array [0..ResponseDepth-1] of ResponseMsg;
   end;
 
   Entry: record
     valid: boolean;
-    fmt: Format;
-    blk: Block;
-    st: BlockState;
+    format: Format;
+    block: Block;
+    state: BlockState;
     sharers: array [Core] of boolean;
     owner: Core;
-    reg: Region;
-    pres: array [Slot] of boolean;
+    region: Region;
+    presence: array [Slot] of boolean;
   end;
 
   TrackerEntry: record
     active: boolean;
     kind: TrackerKind;
-    blk: Block;
-    reg: Region;
+    block: Block;
+    region: Region;
     requester: Core;
     grant: Grant;
     follow: Follow;
     compack: boolean;
     pending: array [Core] of boolean;
     owner: Core;
-    tosend: array [Slot] of boolean;
-    pendblk: array [Slot] of boolean;
+    unsent: array [Slot] of boolean;
+    pending_blocks: array [Slot] of boolean;
     way: WayOpt;
   end;
 
   Parked: record
     core: Core;
-    req: ReqMsg;
+    request: RequestMsg;
     wait: WaitKind;
-    tid: Tracker;
+    tracker: Tracker;
   end;
 
   RetryQueue: record
-    n: RetryIndex;
-    e: array [0..RetryDepth-1] of Parked;
+    count: RetryIndex;
+    entries: array [0..RetryDepth-1] of Parked;
   end;
 
 var
   Cache: array [Core] of array [Block] of Line;
-  SnpCh: array [Core] of SnpQueue;
-  RspInCh: array [Core] of RspInQueue;
+  SnoopOut: array [Core] of SnoopQueue;
+  ResponseIn: array [Core] of ResponseQueue;
   DataIn: array [Core] of array [Block] of DataMsg;
   LlcData: array [Block] of boolean;
-  Dir: array [Way] of Entry;
-  Trk: array [Tracker] of TrackerEntry;
+  Directory: array [Way] of Entry;
+  Trackers: array [Tracker] of TrackerEntry;
   Retry: RetryQueue;
   Draining: boolean;
 
@@ -157,116 +157,118 @@ begin
   return r * RegionSize + s;
 end;
 
-function Holds(st: CacheState): boolean;
+function Holds(state: CacheState): boolean;
 begin
-  return st = C_S | st = C_E | st = C_M | st = C_SM;
+  return state = C_S | state = C_E | state = C_M | state = C_SM;
 end;
 
-function Transient(st: CacheState): boolean;
+function Transient(state: CacheState): boolean;
 begin
-  return st = C_IS | st = C_IM | st = C_SM | st = C_PN | st = C_PC | st = C_PD;
+  return state = C_IS | state = C_IM | state = C_SM | state = C_PN | state = C_PC | state = C_PD;
 end;
 
-function HasData(st: CacheState): boolean;
+function HasData(state: CacheState): boolean;
 begin
-  return Holds(st) | st = C_PC | st = C_PD;
+  return Holds(state) | state = C_PC | state = C_PD;
 end;
 
 -- Queue operations
 
-procedure PushSnp(c: Core; op: SnpOp; b: Block; t: Tracker; r: Core);
-var m: SnpMsg;
+procedure SendSnoop(c: Core; op: SnoopOp; b: Block; t: Tracker; r: Core);
+var m: SnoopMsg;
 begin
   undefine m;
   m.op := op;
-  m.blk := b;
-  m.trk := t;
+  m.block := b;
+  m.tracker := t;
   if op = FWDGETS | op = FWDGETM then
     m.requester := r;
   endif;
-  assert SnpCh[c].n < SnpDepth "snoop channel overflow";
-  SnpCh[c].e[SnpCh[c].n] := m;
-  SnpCh[c].n := SnpCh[c].n + 1;
+  assert SnoopOut[c].count < SnoopDepth "snoop channel overflow";
+  SnoopOut[c].entries[SnoopOut[c].count] := m;
+  SnoopOut[c].count := SnoopOut[c].count + 1;
 end;
 
-procedure PopSnp(c: Core);
+procedure PopSnoop(c: Core);
 begin
-  for i: 0..SnpDepth-2 do
-    if i + 1 < SnpCh[c].n then
-      SnpCh[c].e[i] := SnpCh[c].e[i + 1];
+  for i: 0..SnoopDepth-2 do
+    if i + 1 < SnoopOut[c].count then
+      SnoopOut[c].entries[i] := SnoopOut[c].entries[i + 1];
     endif;
   end;
-  SnpCh[c].n := SnpCh[c].n - 1;
-  undefine SnpCh[c].e[SnpCh[c].n];
+  SnoopOut[c].count := SnoopOut[c].count - 1;
+  undefine SnoopOut[c].entries[SnoopOut[c].count];
 end;
 
-procedure PushRspIn(c: Core; op: RspInOp; b: Block; t: Tracker; sent: boolean; cur: boolean);
-var m: RspInMsg;
+procedure SendResponse(c: Core; op: ResponseOp; b: Block; t: Tracker; data_sent: boolean;
+                       current: boolean);
+var m: ResponseMsg;
 begin
   undefine m;
   m.op := op;
-  m.blk := b;
-  m.trk := t;
+  m.block := b;
+  m.tracker := t;
   if op = FWDACK then
-    m.sent := sent;
+    m.data_sent := data_sent;
   endif;
   if op = FWDDATA | op = WBDATA then
-    m.cur := cur;
+    m.current := current;
   endif;
-  assert RspInCh[c].n < RspInDepth "response-in channel overflow";
-  RspInCh[c].e[RspInCh[c].n] := m;
-  RspInCh[c].n := RspInCh[c].n + 1;
+  assert ResponseIn[c].count < ResponseDepth "response-in channel overflow";
+  ResponseIn[c].entries[ResponseIn[c].count] := m;
+  ResponseIn[c].count := ResponseIn[c].count + 1;
 end;
 
-procedure PopRspIn(c: Core);
+procedure PopResponse(c: Core);
 begin
-  for i: 0..RspInDepth-2 do
-    if i + 1 < RspInCh[c].n then
-      RspInCh[c].e[i] := RspInCh[c].e[i + 1];
+  for i: 0..ResponseDepth-2 do
+    if i + 1 < ResponseIn[c].count then
+      ResponseIn[c].entries[i] := ResponseIn[c].entries[i + 1];
     endif;
   end;
-  RspInCh[c].n := RspInCh[c].n - 1;
-  undefine RspInCh[c].e[RspInCh[c].n];
+  ResponseIn[c].count := ResponseIn[c].count - 1;
+  undefine ResponseIn[c].entries[ResponseIn[c].count];
 end;
 
-procedure SendData(c: Core; b: Block; g: Grant; cur: boolean; t: Tracker);
+procedure SendData(c: Core; b: Block; g: Grant; current: boolean; t: Tracker);
 begin
   assert !DataIn[c][b].valid "second Data in flight to one core for one block";
   DataIn[c][b].valid := true;
   DataIn[c][b].grant := g;
-  DataIn[c][b].cur := cur;
-  DataIn[c][b].trk := t;
+  DataIn[c][b].current := current;
+  DataIn[c][b].tracker := t;
 end;
 
 -- The LLC bank executes commands for a block in order, so a command takes
 -- effect when it is sent. Data sampled early is made stale by later stores.
-procedure PushWrite(b: Block; cur: boolean);
+procedure LlcWrite(b: Block; current: boolean);
 begin
-  LlcData[b] := cur;
+  LlcData[b] := current;
 end;
 
-procedure PushReadSend(b: Block; c: Core; g: Grant; t: Tracker);
+procedure LlcReadSend(b: Block; c: Core; g: Grant; t: Tracker);
 begin
   SendData(c, b, g, LlcData[b], t);
 end;
 
 -- Directory lookups
 
+function Tracks(w: Way; b: Block): boolean;
+begin
+  if !Directory[w].valid then
+    return false;
+  endif;
+  if Directory[w].format = F_BLOCK then
+    return Directory[w].block = b;
+  endif;
+  return Directory[w].region = RegionOf(b) & Directory[w].presence[SlotOf(b)];
+end;
+
 function TrackWay(b: Block): WayOpt;
 begin
   for w: Way do
-    if Dir[w].valid then
-      if Dir[w].fmt = F_BLOCK then
-        if Dir[w].blk = b then
-          return w;
-        endif;
-      else
-        if Dir[w].reg = RegionOf(b) then
-          if Dir[w].pres[SlotOf(b)] then
-            return w;
-          endif;
-        endif;
-      endif;
+    if Tracks(w, b) then
+      return w;
     endif;
   end;
   return NumWays;
@@ -275,9 +277,9 @@ end;
 function OwnWay(c: Core; r: Region): WayOpt;
 begin
   for w: Way do
-    if Dir[w].valid then
-      if Dir[w].fmt = F_REGION then
-        if Dir[w].reg = r & Dir[w].owner = c then
+    if Directory[w].valid then
+      if Directory[w].format = F_REGION then
+        if Directory[w].region = r & Directory[w].owner = c then
           return w;
         endif;
       endif;
@@ -289,7 +291,7 @@ end;
 function FirstInvalid(): WayOpt;
 begin
   for w: Way do
-    if !Dir[w].valid then
+    if !Directory[w].valid then
       return w;
     endif;
   end;
@@ -301,7 +303,7 @@ var n: 0..RegionSize;
 begin
   n := 0;
   for s: Slot do
-    if Dir[w].pres[s] then
+    if Directory[w].presence[s] then
       n := n + 1;
     endif;
   end;
@@ -313,11 +315,11 @@ begin
   if w = NumWays then
     return false;
   endif;
-  if Dir[w].fmt = F_REGION then
-    return Dir[w].owner = c;
+  if Directory[w].format = F_REGION then
+    return Directory[w].owner = c;
   endif;
-  if Dir[w].st = B_EM then
-    return Dir[w].owner = c;
+  if Directory[w].state = B_EM then
+    return Directory[w].owner = c;
   endif;
   return false;
 end;
@@ -327,9 +329,9 @@ begin
   if w = NumWays then
     return false;
   endif;
-  if Dir[w].fmt = F_BLOCK then
-    if Dir[w].st = B_S then
-      return Dir[w].sharers[c];
+  if Directory[w].format = F_BLOCK then
+    if Directory[w].state = B_S then
+      return Directory[w].sharers[c];
     endif;
   endif;
   return false;
@@ -339,13 +341,13 @@ end;
 
 function LocksBlock(t: Tracker; b: Block): boolean;
 begin
-  if !Trk[t].active then
+  if !Trackers[t].active then
     return false;
   endif;
-  if Trk[t].kind = K_EVICT_REGION then
-    return Trk[t].reg = RegionOf(b);
+  if Trackers[t].kind = K_EVICT_REGION then
+    return Trackers[t].region = RegionOf(b);
   endif;
-  return Trk[t].blk = b;
+  return Trackers[t].block = b;
 end;
 
 function BlockLocked(b: Block): boolean;
@@ -355,7 +357,7 @@ end;
 
 function WayLocked(w: Way): boolean;
 begin
-  return exists t: Tracker do Trk[t].active & Trk[t].way = w endexists;
+  return exists t: Tracker do Trackers[t].active & Trackers[t].way = w endexists;
 end;
 
 function FreeTrackers(): 0..NumTrackers;
@@ -363,7 +365,7 @@ var n: 0..NumTrackers;
 begin
   n := 0;
   for t: Tracker do
-    if !Trk[t].active then
+    if !Trackers[t].active then
       n := n + 1;
     endif;
   end;
@@ -374,29 +376,29 @@ end;
 function SnoopPending(c: Core; b: Block): boolean;
 begin
   return exists t: Tracker do
-    Trk[t].active &
-    ((Trk[t].kind != K_EVICT_REGION & Trk[t].blk = b & Trk[t].pending[c]) |
-     (Trk[t].kind = K_EVICT_REGION & Trk[t].reg = RegionOf(b) & Trk[t].owner = c &
-      Trk[t].pendblk[SlotOf(b)]))
+    Trackers[t].active &
+    ((Trackers[t].kind != K_EVICT_REGION & Trackers[t].block = b & Trackers[t].pending[c]) |
+     (Trackers[t].kind = K_EVICT_REGION & Trackers[t].region = RegionOf(b) & Trackers[t].owner = c &
+      Trackers[t].pending_blocks[SlotOf(b)]))
   endexists;
 end;
 
 -- Decision planning
 
-function EffectiveOp(c: Core; m: ReqMsg): ReqOp;
+function EffectiveOp(c: Core; m: RequestMsg): RequestOp;
 begin
-  if m.op = UPGRADE & !IsSharerRecord(TrackWay(m.blk), c) then
+  if m.op = UPGRADE & !IsSharerRecord(TrackWay(m.block), c) then
     return GETM;
   endif;
   return m.op;
 end;
 
 -- An older waiting request for the same region
-function OlderWaiting(m: ReqMsg; limit: RetryIndex): boolean;
+function OlderWaiting(m: RequestMsg; limit: RetryIndex): boolean;
 begin
   for i: 0..RetryDepth-1 do
-    if i < limit & i < Retry.n then
-      if RegionOf(Retry.e[i].req.blk) = RegionOf(m.blk) then
+    if i < limit & i < Retry.count then
+      if RegionOf(Retry.entries[i].request.block) = RegionOf(m.block) then
         return true;
       endif;
     endif;
@@ -404,65 +406,67 @@ begin
   return false;
 end;
 
-function Blocked(m: ReqMsg; limit: RetryIndex): boolean;
+function Blocked(m: RequestMsg; limit: RetryIndex): boolean;
 begin
-  return BlockLocked(m.blk) | OlderWaiting(m, limit);
+  return BlockLocked(m.block) | OlderWaiting(m, limit);
 end;
 
 -- The decision places a new entry and has no way of its own to reuse
-function NeedsNewWay(c: Core; m: ReqMsg): boolean;
-var op: ReqOp; tw: WayOpt; ow: WayOpt;
+function NeedsNewWay(c: Core; m: RequestMsg): boolean;
+var op: RequestOp; hit_way: WayOpt; own_way: WayOpt;
 begin
   op := EffectiveOp(c, m);
-  tw := TrackWay(m.blk);
-  ow := OwnWay(c, RegionOf(m.blk));
+  hit_way := TrackWay(m.block);
+  own_way := OwnWay(c, RegionOf(m.block));
   if op != GETS & op != GETM then
     return false;
   endif;
-  if tw = NumWays then
-    return ow = NumWays;
+  if hit_way = NumWays then
+    return own_way = NumWays;
   endif;
-  if Dir[tw].fmt = F_REGION & Dir[tw].owner != c & PresentCount(tw) > 1 then
-    return op = GETS | ow = NumWays;
+  if Directory[hit_way].format = F_REGION & Directory[hit_way].owner != c &
+     PresentCount(hit_way) > 1 then
+    return op = GETS | own_way = NumWays;
   endif;
   return false;
 end;
 
-function NeedsVictim(c: Core; m: ReqMsg): boolean;
+function NeedsVictim(c: Core; m: RequestMsg): boolean;
 begin
   return NeedsNewWay(c, m) & FirstInvalid() = NumWays;
 end;
 
-function VictimEligible(c: Core; m: ReqMsg; v: Way): boolean;
+function VictimEligible(c: Core; m: RequestMsg; v: Way): boolean;
 begin
-  return Dir[v].valid & !WayLocked(v) & v != TrackWay(m.blk) & v != OwnWay(c, RegionOf(m.blk));
+  return Directory[v].valid & !WayLocked(v) & v != TrackWay(m.block) &
+         v != OwnWay(c, RegionOf(m.block));
 end;
 
-function AnyVictim(c: Core; m: ReqMsg): boolean;
+function AnyVictim(c: Core; m: RequestMsg): boolean;
 begin
   return exists v: Way do VictimEligible(c, m, v) endexists;
 end;
 
 -- Region entry that a block victim in EM folds into
-function FoldWay(c: Core; m: ReqMsg; v: Way): WayOpt;
+function FoldWay(c: Core; m: RequestMsg; v: Way): WayOpt;
 var o: Core; r: Region;
 begin
   if !LazyMerge then
     return NumWays;
   endif;
-  if Dir[v].fmt != F_BLOCK then
+  if Directory[v].format != F_BLOCK then
     return NumWays;
   endif;
-  if Dir[v].st != B_EM then
+  if Directory[v].state != B_EM then
     return NumWays;
   endif;
-  o := Dir[v].owner;
-  r := RegionOf(Dir[v].blk);
+  o := Directory[v].owner;
+  r := RegionOf(Directory[v].block);
   for w: Way do
-    if w != v & Dir[w].valid then
-      if Dir[w].fmt = F_REGION then
-        if Dir[w].reg = r & Dir[w].owner = o then
-          if !WayLocked(w) & w != TrackWay(m.blk) & w != OwnWay(c, RegionOf(m.blk)) then
+    if w != v & Directory[w].valid then
+      if Directory[w].format = F_REGION then
+        if Directory[w].region = r & Directory[w].owner = o then
+          if !WayLocked(w) & w != TrackWay(m.block) & w != OwnWay(c, RegionOf(m.block)) then
             return w;
           endif;
         endif;
@@ -472,23 +476,24 @@ begin
   return NumWays;
 end;
 
-function MergeTargetBusy(c: Core; m: ReqMsg; v: Way): boolean;
+function MergeTargetBusy(c: Core; m: RequestMsg; v: Way): boolean;
 var o: Core; r: Region;
 begin
-  if Dir[v].fmt != F_BLOCK then
+  if Directory[v].format != F_BLOCK then
     return false;
   endif;
-  if Dir[v].st != B_EM then
+  if Directory[v].state != B_EM then
     return false;
   endif;
-  o := Dir[v].owner;
-  r := RegionOf(Dir[v].blk);
+  o := Directory[v].owner;
+  r := RegionOf(Directory[v].block);
   return exists w: Way do
-    w != v & Dir[w].valid & Dir[w].fmt = F_REGION & Dir[w].reg = r & Dir[w].owner = o
+    w != v & Directory[w].valid & Directory[w].format = F_REGION & Directory[w].region = r &
+    Directory[w].owner = o
   endexists & FoldWay(c, m, v) = NumWays;
 end;
 
-function TrackersNeeded(c: Core; m: ReqMsg; v: Way): 0..2;
+function TrackersNeeded(c: Core; m: RequestMsg; v: Way): 0..2;
 var n: 0..2;
 begin
   n := 0;
@@ -504,7 +509,7 @@ begin
 end;
 
 -- Only one victim choice fires unless a real choice exists
-function ChoiceOk(c: Core; m: ReqMsg; limit: RetryIndex; v: Way): boolean;
+function ChoiceOk(c: Core; m: RequestMsg; limit: RetryIndex; v: Way): boolean;
 begin
   if Blocked(m, limit) then
     return v = 0;
@@ -522,48 +527,48 @@ end;
 
 procedure ClearEntry(w: Way);
 begin
-  undefine Dir[w];
-  Dir[w].valid := false;
+  undefine Directory[w];
+  Directory[w].valid := false;
 end;
 
 procedure SetRegionEntry(w: Way; o: Core; b: Block);
 begin
-  undefine Dir[w];
-  Dir[w].valid := true;
-  Dir[w].fmt := F_REGION;
-  Dir[w].owner := o;
-  Dir[w].reg := RegionOf(b);
+  undefine Directory[w];
+  Directory[w].valid := true;
+  Directory[w].format := F_REGION;
+  Directory[w].owner := o;
+  Directory[w].region := RegionOf(b);
   for s: Slot do
-    Dir[w].pres[s] := false;
+    Directory[w].presence[s] := false;
   end;
-  Dir[w].pres[SlotOf(b)] := true;
+  Directory[w].presence[SlotOf(b)] := true;
 end;
 
 procedure SetOwnedBlock(w: Way; o: Core; b: Block);
 begin
-  undefine Dir[w];
-  Dir[w].valid := true;
-  Dir[w].fmt := F_BLOCK;
-  Dir[w].blk := b;
-  Dir[w].st := B_EM;
-  Dir[w].owner := o;
+  undefine Directory[w];
+  Directory[w].valid := true;
+  Directory[w].format := F_BLOCK;
+  Directory[w].block := b;
+  Directory[w].state := B_EM;
+  Directory[w].owner := o;
 end;
 
 procedure SetSharedPair(w: Way; o: Core; r: Core; b: Block);
 begin
-  undefine Dir[w];
-  Dir[w].valid := true;
-  Dir[w].fmt := F_BLOCK;
-  Dir[w].blk := b;
-  Dir[w].st := B_S;
+  undefine Directory[w];
+  Directory[w].valid := true;
+  Directory[w].format := F_BLOCK;
+  Directory[w].block := b;
+  Directory[w].state := B_S;
   for x: Core do
-    Dir[w].sharers[x] := (x = o | x = r);
+    Directory[w].sharers[x] := (x = o | x = r);
   end;
 end;
 
 procedure ClearBit(w: Way; b: Block);
 begin
-  Dir[w].pres[SlotOf(b)] := false;
+  Directory[w].presence[SlotOf(b)] := false;
   if PresentCount(w) = 0 then
     ClearEntry(w);
   endif;
@@ -574,51 +579,51 @@ var found: boolean;
 begin
   found := false;
   for x: Tracker do
-    if !found & !Trk[x].active then
+    if !found & !Trackers[x].active then
       t := x;
       found := true;
     endif;
   end;
   assert found "no free tracker";
-  undefine Trk[t];
-  Trk[t].active := true;
-  Trk[t].kind := kind;
-  Trk[t].way := NumWays;
+  undefine Trackers[t];
+  Trackers[t].active := true;
+  Trackers[t].kind := kind;
+  Trackers[t].way := NumWays;
   if kind != K_EVICT_REGION then
     for x: Core do
-      Trk[t].pending[x] := false;
+      Trackers[t].pending[x] := false;
     end;
   endif;
 end;
 
 -- Evict or fold the entry in way v
-procedure Evict(c: Core; m: ReqMsg; v: Way);
-var fw: WayOpt; t: Tracker; b: Block;
+procedure Evict(c: Core; m: RequestMsg; v: Way);
+var fold_way: WayOpt; t: Tracker; b: Block;
 begin
-  fw := FoldWay(c, m, v);
+  fold_way := FoldWay(c, m, v);
   cover "merge target locked, victim evicted" MergeTargetBusy(c, m, v);
-  if fw != NumWays then
+  if fold_way != NumWays then
     cover "fold of a block victim" true;
-    Dir[fw].pres[SlotOf(Dir[v].blk)] := true;
+    Directory[fold_way].presence[SlotOf(Directory[v].block)] := true;
     ClearEntry(v);
     return;
   endif;
 
   -- Block victim
-  if Dir[v].fmt = F_BLOCK then
-    b := Dir[v].blk;
+  if Directory[v].format = F_BLOCK then
+    b := Directory[v].block;
     AllocTracker(t, K_EVICT_BLOCK);
-    Trk[t].blk := b;
-    if Dir[v].st = B_S then
+    Trackers[t].block := b;
+    if Directory[v].state = B_S then
       for x: Core do
-        if Dir[v].sharers[x] then
-          Trk[t].pending[x] := true;
-          PushSnp(x, INV, b, t, x);
+        if Directory[v].sharers[x] then
+          Trackers[t].pending[x] := true;
+          SendSnoop(x, INV, b, t, x);
         endif;
       end;
     else
-      Trk[t].pending[Dir[v].owner] := true;
-      PushSnp(Dir[v].owner, BACKINV, b, t, Dir[v].owner);
+      Trackers[t].pending[Directory[v].owner] := true;
+      SendSnoop(Directory[v].owner, BACKINV, b, t, Directory[v].owner);
     endif;
     ClearEntry(v);
     return;
@@ -626,37 +631,40 @@ begin
 
   -- Region victim, BackInvs leave paced
   cover "region victim whose region has a block locked by a request"
-    exists x: Tracker do Trk[x].active & Trk[x].kind = K_REQ & RegionOf(Trk[x].blk) = Dir[v].reg endexists;
+    exists x: Tracker do
+      Trackers[x].active & Trackers[x].kind = K_REQUEST &
+      RegionOf(Trackers[x].block) = Directory[v].region
+    endexists;
   AllocTracker(t, K_EVICT_REGION);
-  Trk[t].reg := Dir[v].reg;
-  Trk[t].owner := Dir[v].owner;
+  Trackers[t].region := Directory[v].region;
+  Trackers[t].owner := Directory[v].owner;
   for s: Slot do
-    Trk[t].tosend[s] := Dir[v].pres[s];
-    Trk[t].pendblk[s] := Dir[v].pres[s];
+    Trackers[t].unsent[s] := Directory[v].presence[s];
+    Trackers[t].pending_blocks[s] := Directory[v].presence[s];
   end;
   ClearEntry(v);
 end;
 
 -- Way that takes a new entry
-procedure PlaceWay(c: Core; m: ReqMsg; v: Way; var w: Way);
-var fi: WayOpt;
+procedure PlaceWay(c: Core; m: RequestMsg; v: Way; var w: Way);
+var free_way: WayOpt;
 begin
-  fi := FirstInvalid();
-  if fi = NumWays then
+  free_way := FirstInvalid();
+  if free_way = NumWays then
     Evict(c, m, v);
     w := v;
   else
-    w := fi;
+    w := free_way;
   endif;
 end;
 
-procedure ReqTracker(var t: Tracker; c: Core; b: Block);
+procedure RequestTracker(var t: Tracker; c: Core; b: Block);
 begin
-  AllocTracker(t, K_REQ);
-  Trk[t].blk := b;
-  Trk[t].requester := c;
-  Trk[t].compack := true;
-  Trk[t].follow := FO_NONE;
+  AllocTracker(t, K_REQUEST);
+  Trackers[t].block := b;
+  Trackers[t].requester := c;
+  Trackers[t].compack := true;
+  Trackers[t].follow := FOLLOW_NONE;
 end;
 
 -- Stores
@@ -664,30 +672,31 @@ end;
 procedure Store(c: Core; b: Block);
 begin
   for x: Core do
-    if HasData(Cache[x][b].st) then
-      Cache[x][b].cur := false;
+    if HasData(Cache[x][b].state) then
+      Cache[x][b].current := false;
     endif;
     if DataIn[x][b].valid then
-      DataIn[x][b].cur := false;
+      DataIn[x][b].current := false;
     endif;
-    for i: 0..RspInDepth-1 do
-      if i < RspInCh[x].n then
-        if (RspInCh[x].e[i].op = FWDDATA | RspInCh[x].e[i].op = WBDATA) & RspInCh[x].e[i].blk = b then
-          RspInCh[x].e[i].cur := false;
+    for i: 0..ResponseDepth-1 do
+      if i < ResponseIn[x].count then
+        if (ResponseIn[x].entries[i].op = FWDDATA | ResponseIn[x].entries[i].op = WBDATA) &
+           ResponseIn[x].entries[i].block = b then
+          ResponseIn[x].entries[i].current := false;
         endif;
       endif;
     end;
   end;
   for i: 0..RetryDepth-1 do
-    if i < Retry.n then
-      if Retry.e[i].req.op = PUTM & Retry.e[i].req.blk = b then
-        Retry.e[i].req.cur := false;
+    if i < Retry.count then
+      if Retry.entries[i].request.op = PUTM & Retry.entries[i].request.block = b then
+        Retry.entries[i].request.current := false;
       endif;
     endif;
   end;
   LlcData[b] := false;
-  Cache[c][b].st := C_M;
-  Cache[c][b].cur := true;
+  Cache[c][b].state := C_M;
+  Cache[c][b].current := true;
 end;
 
 -- Tracker retirement
@@ -695,13 +704,13 @@ end;
 procedure Wake(t: Tracker);
 begin
   for i: 0..RetryDepth-1 do
-    if i < Retry.n then
-      if Retry.e[i].wait = W_SET | Retry.e[i].wait = W_FREE then
-        Retry.e[i].wait := W_READY;
-      elsif Retry.e[i].wait = W_TRACKER then
-        if Retry.e[i].tid = t then
-          Retry.e[i].wait := W_READY;
-          undefine Retry.e[i].tid;
+    if i < Retry.count then
+      if Retry.entries[i].wait = W_SET | Retry.entries[i].wait = W_FREE then
+        Retry.entries[i].wait := W_READY;
+      elsif Retry.entries[i].wait = W_TRACKER then
+        if Retry.entries[i].tracker = t then
+          Retry.entries[i].wait := W_READY;
+          undefine Retry.entries[i].tracker;
         endif;
       endif;
     endif;
@@ -710,8 +719,8 @@ end;
 
 procedure Retire(t: Tracker);
 begin
-  undefine Trk[t];
-  Trk[t].active := false;
+  undefine Trackers[t];
+  Trackers[t].active := false;
   Wake(t);
 end;
 
@@ -721,174 +730,175 @@ end;
 procedure GrantM(t: Tracker);
 var c: Core; b: Block;
 begin
-  c := Trk[t].requester;
-  b := Trk[t].blk;
-  if Cache[c][b].st != C_SM then
+  c := Trackers[t].requester;
+  b := Trackers[t].block;
+  if Cache[c][b].state != C_SM then
     error "GrantM not expected in this state";
   endif;
-  assert Cache[c][b].cur "Upgrade granted over stale data";
+  assert Cache[c][b].current "Upgrade granted over stale data";
   Store(c, b);
-  Trk[t].compack := false;
+  Trackers[t].compack := false;
 end;
 
 procedure PutAck(c: Core; b: Block);
 begin
-  if Cache[c][b].st != C_PN & Cache[c][b].st != C_PC & Cache[c][b].st != C_PD then
+  if Cache[c][b].state != C_PN & Cache[c][b].state != C_PC & Cache[c][b].state != C_PD then
     error "PutAck not expected in this state";
   endif;
-  Cache[c][b].st := C_I;
-  undefine Cache[c][b].cur;
+  Cache[c][b].state := C_I;
+  undefine Cache[c][b].current;
 end;
 
--- Decide a request atomically; its lock and tracker checks have passed
-procedure Apply(c: Core; m: ReqMsg; v: Way);
+-- Decide a request that passed its lock and tracker checks
+procedure Apply(c: Core; m: RequestMsg; v: Way);
 var
-  op: ReqOp;
+  op: RequestOp;
   b: Block;
-  tw: WayOpt;
-  ow: WayOpt;
+  hit_way: WayOpt;
+  own_way: WayOpt;
   o: Core;
   t: Tracker;
   w: Way;
-  any: boolean;
+  snooped: boolean;
 begin
   op := EffectiveOp(c, m);
-  b := m.blk;
-  tw := TrackWay(b);
-  ow := OwnWay(c, RegionOf(b));
+  b := m.block;
+  hit_way := TrackWay(b);
+  own_way := OwnWay(c, RegionOf(b));
 
   if m.op = UPGRADE & op = GETM then
     cover "Upgrade served as GetM" true;
-    if tw != NumWays then
-      cover "Upgrade served as GetM on an owned block" Dir[tw].fmt = F_REGION | Dir[tw].st = B_EM;
+    if hit_way != NumWays then
+      cover "Upgrade served as GetM on an owned block"
+        Directory[hit_way].format = F_REGION | Directory[hit_way].state = B_EM;
     endif;
   endif;
 
   switch op
 
   case GETS, GETM:
-    if IsOwnerRecord(tw, c) then
+    if IsOwnerRecord(hit_way, c) then
       error "Get from the recorded owner";
     endif;
-    ReqTracker(t, c, b);
+    RequestTracker(t, c, b);
 
     -- Nothing found, track as private
-    if tw = NumWays then
-      if ow != NumWays then
-        Dir[ow].pres[SlotOf(b)] := true;
-        w := ow;
+    if hit_way = NumWays then
+      if own_way != NumWays then
+        Directory[own_way].presence[SlotOf(b)] := true;
+        w := own_way;
       else
         PlaceWay(c, m, v, w);
         SetRegionEntry(w, c, b);
       endif;
-      Trk[t].way := w;
+      Trackers[t].way := w;
       if op = GETS then
-        PushReadSend(b, c, G_E, t);
+        LlcReadSend(b, c, G_E, t);
       else
-        PushReadSend(b, c, G_M, t);
+        LlcReadSend(b, c, G_M, t);
       endif;
 
     -- Block entry in S
-    elsif Dir[tw].fmt = F_BLOCK & Dir[tw].st = B_S then
-      Trk[t].way := tw;
+    elsif Directory[hit_way].format = F_BLOCK & Directory[hit_way].state = B_S then
+      Trackers[t].way := hit_way;
       if op = GETS then
-        Dir[tw].sharers[c] := true;
-        PushReadSend(b, c, G_S, t);
+        Directory[hit_way].sharers[c] := true;
+        LlcReadSend(b, c, G_S, t);
       else
-        any := false;
+        snooped := false;
         for x: Core do
-          if x != c & Dir[tw].sharers[x] then
-            Trk[t].pending[x] := true;
-            PushSnp(x, INV, b, t, x);
-            any := true;
+          if x != c & Directory[hit_way].sharers[x] then
+            Trackers[t].pending[x] := true;
+            SendSnoop(x, INV, b, t, x);
+            snooped := true;
           endif;
         end;
-        SetOwnedBlock(tw, c, b);
-        if any then
-          Trk[t].follow := FO_READSEND;
-          Trk[t].grant := G_M;
+        SetOwnedBlock(hit_way, c, b);
+        if snooped then
+          Trackers[t].follow := FOLLOW_READSEND;
+          Trackers[t].grant := G_M;
         else
-          PushReadSend(b, c, G_M, t);
+          LlcReadSend(b, c, G_M, t);
         endif;
       endif;
 
     -- Owned block entry or region bit
     else
-      o := Dir[tw].owner;
-      Trk[t].pending[o] := true;
-      Trk[t].follow := FO_FWD;
+      o := Directory[hit_way].owner;
+      Trackers[t].pending[o] := true;
+      Trackers[t].follow := FOLLOW_FORWARD;
       if op = GETS then
-        Trk[t].grant := G_S;
-        PushSnp(o, FWDGETS, b, t, c);
-        if Dir[tw].fmt = F_BLOCK then
-          SetSharedPair(tw, o, c, b);
-          w := tw;
+        Trackers[t].grant := G_S;
+        SendSnoop(o, FWDGETS, b, t, c);
+        if Directory[hit_way].format = F_BLOCK then
+          SetSharedPair(hit_way, o, c, b);
+          w := hit_way;
         else
           cover "demotion" true;
           cover "demotion while the owner's Put is in flight"
-            Cache[o][b].st = C_PC | Cache[o][b].st = C_PD | Cache[o][b].st = C_PN;
-          ClearBit(tw, b);
-          if Dir[tw].valid then
+            Cache[o][b].state = C_PC | Cache[o][b].state = C_PD | Cache[o][b].state = C_PN;
+          ClearBit(hit_way, b);
+          if Directory[hit_way].valid then
             PlaceWay(c, m, v, w);
           else
-            w := tw;
+            w := hit_way;
           endif;
           SetSharedPair(w, o, c, b);
         endif;
-        Trk[t].way := w;
+        Trackers[t].way := w;
       else
-        Trk[t].grant := G_M;
-        PushSnp(o, FWDGETM, b, t, c);
-        if Dir[tw].fmt = F_BLOCK then
-          if ow != NumWays then
-            ClearEntry(tw);
-            Dir[ow].pres[SlotOf(b)] := true;
-            w := ow;
+        Trackers[t].grant := G_M;
+        SendSnoop(o, FWDGETM, b, t, c);
+        if Directory[hit_way].format = F_BLOCK then
+          if own_way != NumWays then
+            ClearEntry(hit_way);
+            Directory[own_way].presence[SlotOf(b)] := true;
+            w := own_way;
           else
-            SetRegionEntry(tw, c, b);
-            w := tw;
+            SetRegionEntry(hit_way, c, b);
+            w := hit_way;
           endif;
         else
-          ClearBit(tw, b);
-          if ow != NumWays then
-            Dir[ow].pres[SlotOf(b)] := true;
-            w := ow;
-          elsif Dir[tw].valid then
+          ClearBit(hit_way, b);
+          if own_way != NumWays then
+            Directory[own_way].presence[SlotOf(b)] := true;
+            w := own_way;
+          elsif Directory[hit_way].valid then
             PlaceWay(c, m, v, w);
             SetRegionEntry(w, c, b);
           else
-            w := tw;
+            w := hit_way;
             SetRegionEntry(w, c, b);
           endif;
         endif;
-        Trk[t].way := w;
+        Trackers[t].way := w;
       endif;
     endif;
 
   case UPGRADE:
-    ReqTracker(t, c, b);
-    Trk[t].way := tw;
-    any := false;
+    RequestTracker(t, c, b);
+    Trackers[t].way := hit_way;
+    snooped := false;
     for x: Core do
-      if x != c & Dir[tw].sharers[x] then
-        Trk[t].pending[x] := true;
-        PushSnp(x, INV, b, t, x);
-        any := true;
+      if x != c & Directory[hit_way].sharers[x] then
+        Trackers[t].pending[x] := true;
+        SendSnoop(x, INV, b, t, x);
+        snooped := true;
       endif;
     end;
-    SetOwnedBlock(tw, c, b);
-    if any then
-      Trk[t].follow := FO_GRANTM;
+    SetOwnedBlock(hit_way, c, b);
+    if snooped then
+      Trackers[t].follow := FOLLOW_GRANTM;
     else
       GrantM(t);
       Retire(t);
     endif;
 
   case PUTS:
-    if IsSharerRecord(tw, c) then
-      Dir[tw].sharers[c] := false;
-      if !(exists x: Core do Dir[tw].sharers[x] endexists) then
-        ClearEntry(tw);
+    if IsSharerRecord(hit_way, c) then
+      Directory[hit_way].sharers[c] := false;
+      if !(exists x: Core do Directory[hit_way].sharers[x] endexists) then
+        ClearEntry(hit_way);
       endif;
     else
       cover "stale PutS" true;
@@ -896,14 +906,14 @@ begin
     PutAck(c, b);
 
   case PUTE, PUTM:
-    if IsOwnerRecord(tw, c) then
-      if Dir[tw].fmt = F_BLOCK then
-        ClearEntry(tw);
+    if IsOwnerRecord(hit_way, c) then
+      if Directory[hit_way].format = F_BLOCK then
+        ClearEntry(hit_way);
       else
-        ClearBit(tw, b);
+        ClearBit(hit_way, b);
       endif;
       if op = PUTM then
-        PushWrite(b, m.cur);
+        LlcWrite(b, m.current);
       endif;
     else
       cover "stale PutE or PutM" true;
@@ -914,58 +924,58 @@ end;
 
 -- Retry queue
 
-function ParkSlot(qi: RetryIndex): RetryIndex;
+function ParkSlot(entry: RetryIndex): RetryIndex;
 begin
-  if qi = RetryDepth then
-    return Retry.n;
+  if entry = RetryDepth then
+    return Retry.count;
   endif;
-  return qi;
+  return entry;
 end;
 
-procedure ParkEntry(c: Core; m: ReqMsg; qi: RetryIndex);
+procedure ParkEntry(c: Core; m: RequestMsg; entry: RetryIndex);
 begin
-  if qi = RetryDepth then
-    assert Retry.n < RetryDepth "retry queue overflow";
-    Retry.e[Retry.n].core := c;
-    Retry.e[Retry.n].req := m;
-    Retry.n := Retry.n + 1;
+  if entry = RetryDepth then
+    assert Retry.count < RetryDepth "retry queue overflow";
+    Retry.entries[Retry.count].core := c;
+    Retry.entries[Retry.count].request := m;
+    Retry.count := Retry.count + 1;
   endif;
 end;
 
-procedure ParkOn(c: Core; m: ReqMsg; qi: RetryIndex; t: Tracker);
+procedure ParkOn(c: Core; m: RequestMsg; entry: RetryIndex; t: Tracker);
 var i: RetryIndex;
 begin
-  i := ParkSlot(qi);
-  ParkEntry(c, m, qi);
-  Retry.e[i].wait := W_TRACKER;
-  Retry.e[i].tid := t;
+  i := ParkSlot(entry);
+  ParkEntry(c, m, entry);
+  Retry.entries[i].wait := W_TRACKER;
+  Retry.entries[i].tracker := t;
 end;
 
-procedure ParkFor(c: Core; m: ReqMsg; qi: RetryIndex; kind: WaitKind);
+procedure ParkFor(c: Core; m: RequestMsg; entry: RetryIndex; kind: WaitKind);
 var i: RetryIndex;
 begin
-  i := ParkSlot(qi);
-  ParkEntry(c, m, qi);
-  Retry.e[i].wait := kind;
-  undefine Retry.e[i].tid;
+  i := ParkSlot(entry);
+  ParkEntry(c, m, entry);
+  Retry.entries[i].wait := kind;
+  undefine Retry.entries[i].tracker;
 end;
 
-procedure RemoveRetry(qi: RetryIndex);
+procedure RemoveRetry(entry: RetryIndex);
 begin
   for i: 0..RetryDepth-2 do
-    if i >= qi & i + 1 < Retry.n then
-      Retry.e[i] := Retry.e[i + 1];
+    if i >= entry & i + 1 < Retry.count then
+      Retry.entries[i] := Retry.entries[i + 1];
     endif;
   end;
-  Retry.n := Retry.n - 1;
-  undefine Retry.e[Retry.n];
+  Retry.count := Retry.count - 1;
+  undefine Retry.entries[Retry.count];
 end;
 
 function OldestReady(): RetryIndex;
 begin
   for i: 0..RetryDepth-1 do
-    if i < Retry.n then
-      if Retry.e[i].wait = W_READY then
+    if i < Retry.count then
+      if Retry.entries[i].wait = W_READY then
         return i;
       endif;
     endif;
@@ -978,31 +988,31 @@ begin
   if OldestReady() != RetryDepth then
     return true;
   endif;
-  if Retry.n > 0 then
-    return Retry.e[0].wait = W_FREE;
+  if Retry.count > 0 then
+    return Retry.entries[0].wait = W_FREE;
   endif;
   return false;
 end;
 
 -- Decide, or park on the lock, the older entry, a way or a tracker
-procedure Issue(c: Core; m: ReqMsg; qi: RetryIndex; v: Way);
+procedure Issue(c: Core; m: RequestMsg; entry: RetryIndex; v: Way);
 var limit: RetryIndex; done: boolean;
 begin
-  if qi = RetryDepth then
-    limit := Retry.n;
+  if entry = RetryDepth then
+    limit := Retry.count;
   else
-    limit := qi;
+    limit := entry;
   endif;
 
   -- Park on a lock
   done := false;
   for x: Tracker do
-    if !done & LocksBlock(x, m.blk) then
-      if Trk[x].kind = K_EVICT_REGION & (m.op = GETS | m.op = GETM) then
+    if !done & LocksBlock(x, m.block) then
+      if Trackers[x].kind = K_EVICT_REGION & (m.op = GETS | m.op = GETM) then
         cover "request meets its region as the chosen victim"
-          (exists y: Core do y != c & y = Trk[x].owner endexists);
+          (exists y: Core do y != c & y = Trackers[x].owner endexists);
       endif;
-      ParkOn(c, m, qi, x);
+      ParkOn(c, m, entry, x);
       done := true;
     endif;
   end;
@@ -1012,13 +1022,13 @@ begin
 
   -- Park behind an older request for the region
   for i: 0..RetryDepth-1 do
-    if !done & i < limit & i < Retry.n then
-      if RegionOf(Retry.e[i].req.blk) = RegionOf(m.blk) then
-        assert Retry.e[i].wait != W_READY "younger entry passed a ready one";
-        if Retry.e[i].wait = W_TRACKER then
-          ParkOn(c, m, qi, Retry.e[i].tid);
+    if !done & i < limit & i < Retry.count then
+      if RegionOf(Retry.entries[i].request.block) = RegionOf(m.block) then
+        assert Retry.entries[i].wait != W_READY "younger entry passed a ready one";
+        if Retry.entries[i].wait = W_TRACKER then
+          ParkOn(c, m, entry, Retry.entries[i].tracker);
         else
-          ParkFor(c, m, qi, Retry.e[i].wait);
+          ParkFor(c, m, entry, Retry.entries[i].wait);
         endif;
         done := true;
       endif;
@@ -1031,18 +1041,18 @@ begin
   -- Park when no way can be had
   if NeedsVictim(c, m) & !AnyVictim(c, m) then
     cover "every way locked" true;
-    ParkFor(c, m, qi, W_SET);
+    ParkFor(c, m, entry, W_SET);
     return;
   endif;
 
   -- Park when trackers are short
   if TrackersNeeded(c, m, v) > FreeTrackers() then
-    ParkFor(c, m, qi, W_FREE);
+    ParkFor(c, m, entry, W_FREE);
     return;
   endif;
 
-  if qi != RetryDepth then
-    RemoveRetry(qi);
+  if entry != RetryDepth then
+    RemoveRetry(entry);
   endif;
   Apply(c, m, v);
 end;
@@ -1051,29 +1061,29 @@ end;
 
 procedure Progress(t: Tracker);
 begin
-  if Trk[t].kind = K_EVICT_REGION then
-    if !(exists s: Slot do Trk[t].pendblk[s] endexists) then
+  if Trackers[t].kind = K_EVICT_REGION then
+    if !(exists s: Slot do Trackers[t].pending_blocks[s] endexists) then
       Retire(t);
     endif;
     return;
   endif;
-  if exists x: Core do Trk[t].pending[x] endexists then
+  if exists x: Core do Trackers[t].pending[x] endexists then
     return;
   endif;
-  if Trk[t].kind = K_EVICT_BLOCK then
+  if Trackers[t].kind = K_EVICT_BLOCK then
     Retire(t);
     return;
   endif;
-  if Trk[t].follow = FO_READSEND then
-    PushReadSend(Trk[t].blk, Trk[t].requester, Trk[t].grant, t);
-    Trk[t].follow := FO_NONE;
-    undefine Trk[t].grant;
-  elsif Trk[t].follow = FO_GRANTM then
+  if Trackers[t].follow = FOLLOW_READSEND then
+    LlcReadSend(Trackers[t].block, Trackers[t].requester, Trackers[t].grant, t);
+    Trackers[t].follow := FOLLOW_NONE;
+    undefine Trackers[t].grant;
+  elsif Trackers[t].follow = FOLLOW_GRANTM then
     GrantM(t);
-    Trk[t].follow := FO_NONE;
+    Trackers[t].follow := FOLLOW_NONE;
   endif;
-  assert Trk[t].follow = FO_NONE "forward still open with no acknowledgement due";
-  if !Trk[t].compack then
+  assert Trackers[t].follow = FOLLOW_NONE "forward still open with no acknowledgement due";
+  if !Trackers[t].compack then
     Retire(t);
   endif;
 end;
@@ -1085,14 +1095,14 @@ begin
   for c: Core do
     for b: Block do
       undefine Cache[c][b];
-      Cache[c][b].st := C_I;
+      Cache[c][b].state := C_I;
       undefine DataIn[c][b];
       DataIn[c][b].valid := false;
     end;
-    undefine SnpCh[c];
-    SnpCh[c].n := 0;
-    undefine RspInCh[c];
-    RspInCh[c].n := 0;
+    undefine SnoopOut[c];
+    SnoopOut[c].count := 0;
+    undefine ResponseIn[c];
+    ResponseIn[c].count := 0;
   end;
   for b: Block do
     LlcData[b] := true;
@@ -1101,11 +1111,11 @@ begin
     ClearEntry(w);
   end;
   for t: Tracker do
-    undefine Trk[t];
-    Trk[t].active := false;
+    undefine Trackers[t];
+    Trackers[t].active := false;
   end;
   undefine Retry;
-  Retry.n := 0;
+  Retry.count := 0;
   Draining := false;
 end;
 
@@ -1116,7 +1126,7 @@ var n: 0..NumCores + NumTrackers;
 begin
   n := 0;
   for x: Core do
-    if exists y: Block do Transient(Cache[x][y].st) endexists then
+    if exists y: Block do Transient(Cache[x][y].state) endexists then
       if x = c then
         return false;
       endif;
@@ -1124,8 +1134,8 @@ begin
     endif;
   end;
   for t: Tracker do
-    if Trk[t].active then
-      if Trk[t].kind != K_REQ then
+    if Trackers[t].active then
+      if Trackers[t].kind != K_REQUEST then
         n := n + 1;
       endif;
     endif;
@@ -1134,7 +1144,7 @@ begin
 end;
 
 -- The block of the second region is only written, with GetM and PutM
-function MayWrite(op: ReqOp; b: Block): boolean;
+function MayWrite(op: RequestOp; b: Block): boolean;
 begin
   return b != WriteOnlyBlock | op = GETM | op = PUTM;
 end;
@@ -1145,52 +1155,54 @@ var n: 0..NumBlocks;
 begin
   n := 0;
   for x: Block do
-    if Cache[c][x].st != C_I then
+    if Cache[c][x].state != C_I then
       n := n + 1;
     endif;
   end;
   return n;
 end;
 
-procedure TakeAck(c: Core; m: RspInMsg);
+procedure TakeAck(c: Core; m: ResponseMsg);
 var t: Tracker; b: Block; s: Slot;
 begin
-  t := m.trk;
-  b := m.blk;
-  if !Trk[t].active then
+  t := m.tracker;
+  b := m.block;
+  if !Trackers[t].active then
     error "acknowledgement for an idle tracker";
   endif;
 
   switch m.op
 
   case FWDACK:
-    if Trk[t].kind != K_REQ | Trk[t].blk != b | !Trk[t].pending[c] | Trk[t].follow != FO_FWD then
+    if Trackers[t].kind != K_REQUEST | Trackers[t].block != b | !Trackers[t].pending[c] |
+       Trackers[t].follow != FOLLOW_FORWARD then
       error "FwdAck not expected";
     endif;
-    Trk[t].pending[c] := false;
-    Trk[t].follow := FO_NONE;
-    if !m.sent then
-      PushReadSend(b, Trk[t].requester, Trk[t].grant, t);
+    Trackers[t].pending[c] := false;
+    Trackers[t].follow := FOLLOW_NONE;
+    if !m.data_sent then
+      LlcReadSend(b, Trackers[t].requester, Trackers[t].grant, t);
     endif;
-    undefine Trk[t].grant;
+    undefine Trackers[t].grant;
 
   case INVACK:
-    if Trk[t].kind = K_EVICT_REGION then
+    if Trackers[t].kind = K_EVICT_REGION then
       s := SlotOf(b);
-      if Trk[t].reg != RegionOf(b) | Trk[t].owner != c | !Trk[t].pendblk[s] | Trk[t].tosend[s] then
+      if Trackers[t].region != RegionOf(b) | Trackers[t].owner != c |
+         !Trackers[t].pending_blocks[s] | Trackers[t].unsent[s] then
         error "InvAck not expected";
       endif;
-      Trk[t].pendblk[s] := false;
+      Trackers[t].pending_blocks[s] := false;
     else
-      if Trk[t].blk != b | !Trk[t].pending[c] then
+      if Trackers[t].block != b | !Trackers[t].pending[c] then
         error "InvAck not expected";
       endif;
-      if Trk[t].kind = K_REQ then
-        if Trk[t].follow = FO_FWD then
+      if Trackers[t].kind = K_REQUEST then
+        if Trackers[t].follow = FOLLOW_FORWARD then
           error "InvAck for a forward";
         endif;
       endif;
-      Trk[t].pending[c] := false;
+      Trackers[t].pending[c] := false;
     endif;
 
   else
@@ -1202,60 +1214,63 @@ end;
 
 procedure CompAck(c: Core; b: Block; t: Tracker);
 begin
-  if !Trk[t].active then
+  if !Trackers[t].active then
     error "CompAck for an idle tracker";
   endif;
-  if Trk[t].kind != K_REQ | Trk[t].blk != b | Trk[t].requester != c | !Trk[t].compack then
+  if Trackers[t].kind != K_REQUEST | Trackers[t].block != b | Trackers[t].requester != c |
+     !Trackers[t].compack then
     error "CompAck not expected";
   endif;
-  cover "CompAck ahead of the FwdAck" Trk[t].follow = FO_FWD;
-  Trk[t].compack := false;
+  cover "CompAck ahead of the FwdAck" Trackers[t].follow = FOLLOW_FORWARD;
+  Trackers[t].compack := false;
   Progress(t);
 end;
 
 -- Check a FwdData or WbData and write it to the LLC
-procedure TakeData(c: Core; m: RspInMsg);
+procedure TakeData(c: Core; m: ResponseMsg);
 var t: Tracker; b: Block;
 begin
-  t := m.trk;
-  b := m.blk;
-  if !Trk[t].active then
+  t := m.tracker;
+  b := m.block;
+  if !Trackers[t].active then
     error "data for an idle tracker";
   endif;
   if m.op = FWDDATA then
-    if Trk[t].kind != K_REQ | Trk[t].blk != b | !Trk[t].pending[c] | Trk[t].follow != FO_FWD then
+    if Trackers[t].kind != K_REQUEST | Trackers[t].block != b | !Trackers[t].pending[c] |
+       Trackers[t].follow != FOLLOW_FORWARD then
       error "FwdData not expected";
     endif;
-    if Trk[t].grant != G_S then
+    if Trackers[t].grant != G_S then
       error "FwdData for a FwdGetM";
     endif;
-  elsif Trk[t].kind = K_EVICT_BLOCK then
-    if Trk[t].blk != b | !Trk[t].pending[c] then
+  elsif Trackers[t].kind = K_EVICT_BLOCK then
+    if Trackers[t].block != b | !Trackers[t].pending[c] then
       error "WbData not expected";
     endif;
-  elsif Trk[t].kind = K_EVICT_REGION then
-    if Trk[t].reg != RegionOf(b) | Trk[t].owner != c | !Trk[t].pendblk[SlotOf(b)] |
-       Trk[t].tosend[SlotOf(b)] then
+  elsif Trackers[t].kind = K_EVICT_REGION then
+    if Trackers[t].region != RegionOf(b) | Trackers[t].owner != c |
+       !Trackers[t].pending_blocks[SlotOf(b)] |
+       Trackers[t].unsent[SlotOf(b)] then
       error "WbData not expected";
     endif;
   else
     error "WbData for a request tracker";
   endif;
-  PushWrite(b, m.cur);
+  LlcWrite(b, m.current);
 end;
 
 -- Requests reach the home when they are sent. A request in the mesh and one
 -- parked at the home are decided alike, and a parked one keeps its place.
-function Req(op: ReqOp; b: Block): ReqMsg;
-var m: ReqMsg;
+function MakeRequest(op: RequestOp; b: Block): RequestMsg;
+var m: RequestMsg;
 begin
   undefine m;
   m.op := op;
-  m.blk := b;
+  m.block := b;
   return m;
 end;
 
-function MaySend(c: Core; op: ReqOp; b: Block): boolean;
+function MaySend(c: Core; op: RequestOp; b: Block): boolean;
 begin
   return !Draining & !NewRequestsHeld() & MayRequest(c) & MayWrite(op, b);
 end;
@@ -1265,56 +1280,57 @@ end;
 ruleset c: Core; b: Block; v: Way do
 
   rule "GetS"
-    Cache[c][b].st = C_I & LinesUsed(c) < CacheLines & MaySend(c, GETS, b) &
-    ChoiceOk(c, Req(GETS, b), Retry.n, v)
+    Cache[c][b].state = C_I & LinesUsed(c) < CacheLines & MaySend(c, GETS, b) &
+    ChoiceOk(c, MakeRequest(GETS, b), Retry.count, v)
   ==>
   begin
-    Cache[c][b].st := C_IS;
-    Issue(c, Req(GETS, b), RetryDepth, v);
+    Cache[c][b].state := C_IS;
+    Issue(c, MakeRequest(GETS, b), RetryDepth, v);
   end;
 
   rule "GetM"
-    Cache[c][b].st = C_I & LinesUsed(c) < CacheLines & MaySend(c, GETM, b) &
-    ChoiceOk(c, Req(GETM, b), Retry.n, v)
+    Cache[c][b].state = C_I & LinesUsed(c) < CacheLines & MaySend(c, GETM, b) &
+    ChoiceOk(c, MakeRequest(GETM, b), Retry.count, v)
   ==>
   begin
-    Cache[c][b].st := C_IM;
-    Issue(c, Req(GETM, b), RetryDepth, v);
+    Cache[c][b].state := C_IM;
+    Issue(c, MakeRequest(GETM, b), RetryDepth, v);
   end;
 
   rule "Upgrade"
-    Cache[c][b].st = C_S & MaySend(c, UPGRADE, b) & ChoiceOk(c, Req(UPGRADE, b), Retry.n, v)
+    Cache[c][b].state = C_S & MaySend(c, UPGRADE, b) &
+    ChoiceOk(c, MakeRequest(UPGRADE, b), Retry.count, v)
   ==>
   begin
-    Cache[c][b].st := C_SM;
-    Issue(c, Req(UPGRADE, b), RetryDepth, v);
+    Cache[c][b].state := C_SM;
+    Issue(c, MakeRequest(UPGRADE, b), RetryDepth, v);
   end;
 
   rule "PutS"
-    Cache[c][b].st = C_S & MaySend(c, PUTS, b) & v = 0
+    Cache[c][b].state = C_S & MaySend(c, PUTS, b) & v = 0
   ==>
   begin
-    Cache[c][b].st := C_PN;
-    undefine Cache[c][b].cur;
-    Issue(c, Req(PUTS, b), RetryDepth, v);
+    Cache[c][b].state := C_PN;
+    undefine Cache[c][b].current;
+    Issue(c, MakeRequest(PUTS, b), RetryDepth, v);
   end;
 
   rule "PutE"
-    Cache[c][b].st = C_E & MaySend(c, PUTE, b) & v = 0
+    Cache[c][b].state = C_E & MaySend(c, PUTE, b) & v = 0
   ==>
   begin
-    Cache[c][b].st := C_PC;
-    Issue(c, Req(PUTE, b), RetryDepth, v);
+    Cache[c][b].state := C_PC;
+    Issue(c, MakeRequest(PUTE, b), RetryDepth, v);
   end;
 
   rule "PutM"
-    Cache[c][b].st = C_M & MaySend(c, PUTM, b) & v = 0
+    Cache[c][b].state = C_M & MaySend(c, PUTM, b) & v = 0
   ==>
-  var m: ReqMsg;
+  var m: RequestMsg;
   begin
-    m := Req(PUTM, b);
-    m.cur := Cache[c][b].cur;
-    Cache[c][b].st := C_PD;
+    m := MakeRequest(PUTM, b);
+    m.current := Cache[c][b].current;
+    Cache[c][b].state := C_PD;
     Issue(c, m, RetryDepth, v);
   end;
 
@@ -1328,21 +1344,21 @@ ruleset c: Core; b: Block do
   ==>
   var t: Tracker;
   begin
-    if Cache[c][b].st = C_IS & DataIn[c][b].grant = G_S then
-      Cache[c][b].st := C_S;
-    elsif Cache[c][b].st = C_IS & DataIn[c][b].grant = G_E then
-      Cache[c][b].st := C_E;
-    elsif Cache[c][b].st = C_IM & DataIn[c][b].grant = G_M then
-      Cache[c][b].st := C_M;
+    if Cache[c][b].state = C_IS & DataIn[c][b].grant = G_S then
+      Cache[c][b].state := C_S;
+    elsif Cache[c][b].state = C_IS & DataIn[c][b].grant = G_E then
+      Cache[c][b].state := C_E;
+    elsif Cache[c][b].state = C_IM & DataIn[c][b].grant = G_M then
+      Cache[c][b].state := C_M;
     else
       error "Data not expected in this state";
     endif;
-    Cache[c][b].cur := DataIn[c][b].cur;
-    t := DataIn[c][b].trk;
+    Cache[c][b].current := DataIn[c][b].current;
+    t := DataIn[c][b].tracker;
     undefine DataIn[c][b];
     DataIn[c][b].valid := false;
-    if Cache[c][b].st = C_M then
-      assert Cache[c][b].cur "GetM returned stale data";
+    if Cache[c][b].state = C_M then
+      assert Cache[c][b].current "GetM returned stale data";
       Store(c, b);
     endif;
     CompAck(c, b, t);
@@ -1353,104 +1369,105 @@ end;
 
 ruleset c: Core do
   rule "receive snoop"
-    SnpCh[c].n > 0
+    SnoopOut[c].count > 0
   ==>
-  var m: SnpMsg; b: Block; st: CacheState; dirinv: boolean;
+  var m: SnoopMsg; b: Block; state: CacheState; directory_induced: boolean;
   begin
-    m := SnpCh[c].e[0];
-    b := m.blk;
-    st := Cache[c][b].st;
-    PopSnp(c);
-    dirinv := Trk[m.trk].kind != K_REQ;
+    m := SnoopOut[c].entries[0];
+    b := m.block;
+    state := Cache[c][b].state;
+    PopSnoop(c);
+    directory_induced := Trackers[m.tracker].kind != K_REQUEST;
 
     switch m.op
 
     case INV:
-      cover "Upgrade crossing an Inv" st = C_SM;
-      cover "Inv to a core that no longer holds the block" st = C_I | st = C_IS | st = C_IM;
-      cover "PutS crossing a directory-induced Inv" st = C_PN & dirinv;
-      switch st
+      cover "Upgrade crossing an Inv" state = C_SM;
+      cover "Inv to a core that no longer holds the block"
+        state = C_I | state = C_IS | state = C_IM;
+      cover "PutS crossing a directory-induced Inv" state = C_PN & directory_induced;
+      switch state
       case C_S:
-        Cache[c][b].st := C_I;
-        undefine Cache[c][b].cur;
+        Cache[c][b].state := C_I;
+        undefine Cache[c][b].current;
       case C_SM:
-        Cache[c][b].st := C_IM;
-        undefine Cache[c][b].cur;
+        Cache[c][b].state := C_IM;
+        undefine Cache[c][b].current;
       case C_I, C_IS, C_IM:
       case C_PN, C_PC:
-        Cache[c][b].st := C_PN;
-        undefine Cache[c][b].cur;
+        Cache[c][b].state := C_PN;
+        undefine Cache[c][b].current;
       else
         error "Inv to a core that holds the block in E or M";
       endswitch;
-      PushRspIn(c, INVACK, b, m.trk, false, false);
+      SendResponse(c, INVACK, b, m.tracker, false, false);
 
     case BACKINV:
-      cover "PutM crossing a directory-induced BackInv" st = C_PD;
-      cover "PutE crossing a directory-induced BackInv" st = C_PC;
-      switch st
+      cover "PutM crossing a directory-induced BackInv" state = C_PD;
+      cover "PutE crossing a directory-induced BackInv" state = C_PC;
+      switch state
       case C_M:
-        PushRspIn(c, WBDATA, b, m.trk, false, Cache[c][b].cur);
-        Cache[c][b].st := C_I;
-        undefine Cache[c][b].cur;
+        SendResponse(c, WBDATA, b, m.tracker, false, Cache[c][b].current);
+        Cache[c][b].state := C_I;
+        undefine Cache[c][b].current;
       case C_PD:
-        PushRspIn(c, WBDATA, b, m.trk, false, Cache[c][b].cur);
-        Cache[c][b].st := C_PN;
-        undefine Cache[c][b].cur;
+        SendResponse(c, WBDATA, b, m.tracker, false, Cache[c][b].current);
+        Cache[c][b].state := C_PN;
+        undefine Cache[c][b].current;
       case C_E, C_S:
-        Cache[c][b].st := C_I;
-        undefine Cache[c][b].cur;
+        Cache[c][b].state := C_I;
+        undefine Cache[c][b].current;
       case C_PC:
-        Cache[c][b].st := C_PN;
-        undefine Cache[c][b].cur;
+        Cache[c][b].state := C_PN;
+        undefine Cache[c][b].current;
       case C_PN:
       else
         error "BackInv not expected in this state";
       endswitch;
-      PushRspIn(c, INVACK, b, m.trk, false, false);
+      SendResponse(c, INVACK, b, m.tracker, false, false);
 
     case FWDGETS:
-      cover "PutE crossing FwdGetS" st = C_PC;
-      cover "PutM crossing FwdGetS" st = C_PD;
-      switch st
+      cover "PutE crossing FwdGetS" state = C_PC;
+      cover "PutM crossing FwdGetS" state = C_PD;
+      switch state
       case C_E:
-        SendData(m.requester, b, G_S, Cache[c][b].cur, m.trk);
-        Cache[c][b].st := C_S;
-        PushRspIn(c, FWDACK, b, m.trk, true, false);
+        SendData(m.requester, b, G_S, Cache[c][b].current, m.tracker);
+        Cache[c][b].state := C_S;
+        SendResponse(c, FWDACK, b, m.tracker, true, false);
       case C_M:
-        SendData(m.requester, b, G_S, Cache[c][b].cur, m.trk);
-        PushRspIn(c, FWDDATA, b, m.trk, false, Cache[c][b].cur);
-        Cache[c][b].st := C_S;
-        PushRspIn(c, FWDACK, b, m.trk, true, false);
+        SendData(m.requester, b, G_S, Cache[c][b].current, m.tracker);
+        SendResponse(c, FWDDATA, b, m.tracker, false, Cache[c][b].current);
+        Cache[c][b].state := C_S;
+        SendResponse(c, FWDACK, b, m.tracker, true, false);
       case C_PD:
-        SendData(m.requester, b, G_S, Cache[c][b].cur, m.trk);
-        PushRspIn(c, FWDDATA, b, m.trk, false, Cache[c][b].cur);
-        Cache[c][b].st := C_PC;
-        PushRspIn(c, FWDACK, b, m.trk, true, false);
+        SendData(m.requester, b, G_S, Cache[c][b].current, m.tracker);
+        SendResponse(c, FWDDATA, b, m.tracker, false, Cache[c][b].current);
+        Cache[c][b].state := C_PC;
+        SendResponse(c, FWDACK, b, m.tracker, true, false);
       case C_PC, C_PN:
-        PushRspIn(c, FWDACK, b, m.trk, false, false);
+        SendResponse(c, FWDACK, b, m.tracker, false, false);
       else
         error "FwdGetS not expected in this state";
       endswitch;
 
     case FWDGETM:
-      cover "PutE crossing FwdGetM" st = C_PC;
-      cover "PutM crossing FwdGetM" st = C_PD;
-      switch st
+      cover "PutE crossing FwdGetM" state = C_PC;
+      cover "PutM crossing FwdGetM" state = C_PD;
+      switch state
       case C_E, C_M:
-        SendData(m.requester, b, G_M, Cache[c][b].cur, m.trk);
-        Cache[c][b].st := C_I;
-        undefine Cache[c][b].cur;
-        PushRspIn(c, FWDACK, b, m.trk, true, false);
+        SendData(m.requester, b, G_M, Cache[c][b].current, m.tracker);
+        Cache[c][b].state := C_I;
+        undefine Cache[c][b].current;
+        SendResponse(c, FWDACK, b, m.tracker, true, false);
       case C_PD:
-        SendData(m.requester, b, G_M, Cache[c][b].cur, m.trk);
-        Cache[c][b].st := C_PN;
-        undefine Cache[c][b].cur;
-        PushRspIn(c, FWDACK, b, m.trk, true, false);
+        SendData(m.requester, b, G_M, Cache[c][b].current, m.tracker);
+        Cache[c][b].state := C_PN;
+        undefine Cache[c][b].current;
+        SendResponse(c, FWDACK, b, m.tracker, true, false);
       case C_PC, C_PN:
-        Cache[c][b].st := C_PN;
-        undefine Cache[c][b].cur;
-        PushRspIn(c, FWDACK, b, m.trk, false, false);
+        Cache[c][b].state := C_PN;
+        undefine Cache[c][b].current;
+        SendResponse(c, FWDACK, b, m.tracker, false, false);
       else
         error "FwdGetM not expected in this state";
       endswitch;
@@ -1459,17 +1476,18 @@ ruleset c: Core do
 
 end;
 
--- Home: retries, acknowledgements, pacing
+-- Home retries, acknowledgements and pacing
 
 ruleset v: Way do
   rule "retry oldest ready"
     OldestReady() != RetryDepth &
-    ChoiceOk(Retry.e[OldestReady()].core, Retry.e[OldestReady()].req, OldestReady(), v)
+    ChoiceOk(Retry.entries[OldestReady()].core, Retry.entries[OldestReady()].request,
+             OldestReady(), v)
   ==>
   var i: RetryIndex;
   begin
     i := OldestReady();
-    Issue(Retry.e[i].core, Retry.e[i].req, i, v);
+    Issue(Retry.entries[i].core, Retry.entries[i].request, i, v);
   end;
 end;
 
@@ -1477,18 +1495,18 @@ end;
 -- core back to back on one channel, so they are taken in one step.
 ruleset c: Core do
   rule "receive acknowledgement"
-    RspInCh[c].n > 0
+    ResponseIn[c].count > 0
   ==>
-  var m: RspInMsg; a: RspInMsg;
+  var m: ResponseMsg; a: ResponseMsg;
   begin
-    m := RspInCh[c].e[0];
-    PopRspIn(c);
+    m := ResponseIn[c].entries[0];
+    PopResponse(c);
     if m.op = FWDDATA | m.op = WBDATA then
       TakeData(c, m);
-      assert RspInCh[c].n > 0 "data message without its acknowledgement";
-      a := RspInCh[c].e[0];
-      PopRspIn(c);
-      assert a.trk = m.trk & a.blk = m.blk & (a.op = FWDACK | a.op = INVACK)
+      assert ResponseIn[c].count > 0 "data message without its acknowledgement";
+      a := ResponseIn[c].entries[0];
+      PopResponse(c);
+      assert a.tracker = m.tracker & a.block = m.block & (a.op = FWDACK | a.op = INVACK)
         "data message followed by another message";
       TakeAck(c, a);
     else
@@ -1499,15 +1517,16 @@ end;
 
 ruleset t: Tracker do
   rule "send paced BackInv"
-    Trk[t].active & Trk[t].kind = K_EVICT_REGION & exists s: Slot do Trk[t].tosend[s] endexists
+    Trackers[t].active & Trackers[t].kind = K_EVICT_REGION &
+    exists s: Slot do Trackers[t].unsent[s] endexists
   ==>
   var done: boolean;
   begin
     done := false;
     for s: Slot do
-      if !done & Trk[t].tosend[s] then
-        Trk[t].tosend[s] := false;
-        PushSnp(Trk[t].owner, BACKINV, BlockAt(Trk[t].reg, s), t, Trk[t].owner);
+      if !done & Trackers[t].unsent[s] then
+        Trackers[t].unsent[s] := false;
+        SendSnoop(Trackers[t].owner, BACKINV, BlockAt(Trackers[t].region, s), t, Trackers[t].owner);
         done := true;
       endif;
     end;
@@ -1519,12 +1538,12 @@ end;
 
 function Quiescent(): boolean;
 begin
-  return Retry.n = 0 &
-    (forall t: Tracker do !Trk[t].active endforall) &
+  return Retry.count = 0 &
+    (forall t: Tracker do !Trackers[t].active endforall) &
     (forall x: Core do
-       SnpCh[x].n = 0 & RspInCh[x].n = 0 &
+       SnoopOut[x].count = 0 & ResponseIn[x].count = 0 &
        forall b: Block do
-         !DataIn[x][b].valid & !Transient(Cache[x][b].st)
+         !DataIn[x][b].valid & !Transient(Cache[x][b].state)
        endforall
      endforall);
 end;
@@ -1549,7 +1568,7 @@ invariant "single writer or many readers"
   forall b: Block do
     forall x: Core do
       forall y: Core do
-        x != y & (Cache[x][b].st = C_E | Cache[x][b].st = C_M) -> !Holds(Cache[y][b].st)
+        x != y & (Cache[x][b].state = C_E | Cache[x][b].state = C_M) -> !Holds(Cache[y][b].state)
       endforall
     endforall
   endforall;
@@ -1557,29 +1576,29 @@ invariant "single writer or many readers"
 invariant "every load returns the last store"
   forall b: Block do
     forall x: Core do
-      Holds(Cache[x][b].st) -> Cache[x][b].cur
+      Holds(Cache[x][b].state) -> Cache[x][b].current
     endforall
   endforall;
 
 invariant "tracking is a superset of cache contents"
   forall b: Block do
     forall x: Core do
-      Holds(Cache[x][b].st) ->
+      Holds(Cache[x][b].state) ->
         (IsSharerRecord(TrackWay(b), x) | IsOwnerRecord(TrackWay(b), x) | SnoopPending(x, b)) &
-        ((Cache[x][b].st = C_E | Cache[x][b].st = C_M) ->
+        ((Cache[x][b].state = C_E | Cache[x][b].state = C_M) ->
           (IsOwnerRecord(TrackWay(b), x) | SnoopPending(x, b)))
     endforall
   endforall;
 
 invariant "a region bit is set only for a block its owner holds alone"
   forall w: Way do
-    Dir[w].valid & Dir[w].fmt = F_REGION ->
+    Directory[w].valid & Directory[w].format = F_REGION ->
       forall s: Slot do
-        Dir[w].pres[s] ->
-          BlockExists(Dir[w].reg, s) &
+        Directory[w].presence[s] ->
+          BlockExists(Directory[w].region, s) &
           forall x: Core do
-            x != Dir[w].owner & Holds(Cache[x][BlockAt(Dir[w].reg, s)].st) ->
-              SnoopPending(x, BlockAt(Dir[w].reg, s))
+            x != Directory[w].owner & Holds(Cache[x][BlockAt(Directory[w].region, s)].state) ->
+              SnoopPending(x, BlockAt(Directory[w].region, s))
           endforall
       endforall
   endforall;
@@ -1588,11 +1607,7 @@ invariant "a block is tracked by at most one entry"
   forall b: Block do
     forall w: Way do
       forall u: Way do
-        w != u & Dir[w].valid & Dir[u].valid ->
-          !((Dir[w].fmt = F_BLOCK & Dir[w].blk = b) |
-            (Dir[w].fmt = F_REGION & Dir[w].reg = RegionOf(b) & Dir[w].pres[SlotOf(b)])) |
-          !((Dir[u].fmt = F_BLOCK & Dir[u].blk = b) |
-            (Dir[u].fmt = F_REGION & Dir[u].reg = RegionOf(b) & Dir[u].pres[SlotOf(b)]))
+        w != u & Tracks(w, b) -> !Tracks(u, b)
       endforall
     endforall
   endforall;
@@ -1600,38 +1615,40 @@ invariant "a block is tracked by at most one entry"
 invariant "one region entry per region and owner"
   forall w: Way do
     forall u: Way do
-      w != u & Dir[w].valid & Dir[u].valid & Dir[w].fmt = F_REGION & Dir[u].fmt = F_REGION ->
-        Dir[w].reg != Dir[u].reg | Dir[w].owner != Dir[u].owner
+      w != u & Directory[w].valid & Directory[u].valid &
+      Directory[w].format = F_REGION & Directory[u].format = F_REGION ->
+        Directory[w].region != Directory[u].region | Directory[w].owner != Directory[u].owner
     endforall
   endforall;
 
 invariant "no two trackers hold one block"
   forall t: Tracker do
     forall u: Tracker do
-      t != u & Trk[t].active & Trk[u].active & Trk[t].kind != K_EVICT_REGION &
-      Trk[u].kind != K_EVICT_REGION -> Trk[t].blk != Trk[u].blk
+      t != u & Trackers[t].active & Trackers[u].active & Trackers[t].kind != K_EVICT_REGION &
+      Trackers[u].kind != K_EVICT_REGION -> Trackers[t].block != Trackers[u].block
     endforall
   endforall;
 
 invariant "a request tracker locks the way that tracks its block"
   forall t: Tracker do
-    Trk[t].active & Trk[t].kind = K_REQ -> Trk[t].way = TrackWay(Trk[t].blk)
+    Trackers[t].active & Trackers[t].kind = K_REQUEST ->
+      Trackers[t].way = TrackWay(Trackers[t].block)
   endforall;
 
 cover "a holder that the record no longer shows, its snoop pending"
   exists b: Block do
     exists x: Core do
-      Holds(Cache[x][b].st) & !IsSharerRecord(TrackWay(b), x) & !IsOwnerRecord(TrackWay(b), x)
+      Holds(Cache[x][b].state) & !IsSharerRecord(TrackWay(b), x) & !IsOwnerRecord(TrackWay(b), x)
     endexists
   endexists;
 
 cover "a region bit for a block another core still holds, its snoop pending"
   exists w: Way do
-    Dir[w].valid & Dir[w].fmt = F_REGION &
+    Directory[w].valid & Directory[w].format = F_REGION &
     exists s: Slot do
-      Dir[w].pres[s] &
+      Directory[w].presence[s] &
       exists x: Core do
-        x != Dir[w].owner & Holds(Cache[x][BlockAt(Dir[w].reg, s)].st)
+        x != Directory[w].owner & Holds(Cache[x][BlockAt(Directory[w].region, s)].state)
       endexists
     endexists
   endexists;

@@ -53,6 +53,7 @@ Alternatives of Multi-grain Coherence Directories" (sections 3.3, 5 and 6).
 | doc/microarchitecture.rst | units, interfaces, pipeline timing and hazards |
 | doc/pipeline.rst, doc/array.rst, doc/tracker.rst, doc/egress.rst, doc/evict.rst, doc/csr.rst, doc/ecc.rst | unit notes |
 | doc/design_review.rst | design-review findings and the tests that cover them |
+| doc/protocol_models.rst | the Murphi protocol models, their cut-downs and findings |
 | doc/verification.rst | reference model, harness, test plan and how to run the tests |
 | doc/timing.rst | synthesis and timing |
 | doc/mutants.rst | planted faults and their results |
@@ -114,9 +115,9 @@ under Verilator. Layout (`make pnr`) has not been run.
   that the owner still holds.
 - A fold is dropped when its victim or target way was changed by one of the two
   previous decisions to the set, so the slice then evicts where it could fold.
-- The Murphi protocol models (dv/formal/murphi, `make model`) are in the
-  repository without their document, and `make model` was not run on the
-  versions committed here. The SymbiYosys proofs of the trackers and the
+- The directed test descriptions drawn from the Murphi models
+  (dv/tests/cases/murphi_*.txt) are not yet implemented in the harness. The
+  SymbiYosys proofs of the trackers and the
   `formal` target are not in the repository yet. The mutant table is drawn and
   committed, and no mutant has been run.
 - Timing paths within 100 ps of the clock are listed in doc/timing.rst.
