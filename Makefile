@@ -64,6 +64,7 @@ help:
 	@echo "  test-NAME    one test under both"
 	@echo "  list-tests   the names of all tests"
 	@echo "  model        Murphi protocol models (outside CI)"
+	@echo "  formal       SymbiYosys proofs of the tracker unit and their planted faults"
 	@echo "  mutants      planted one-line faults against their tests (doc/mutants.rst)"
 	@echo "  mutants-check  every mutant applies to a copy and builds"
 	@echo "  synth        synthesis of $(TOP) at the slow corner"
@@ -158,6 +159,9 @@ $(TEST_DIR)/%/verilator/results: FORCE
 
 # Protocol models, outside CI
 include dv/formal/murphi/model.mk
+
+# Formal proofs, outside the per-landing CI
+include dv/formal/sby/formal.mk
 
 # Synthesis of the full design
 

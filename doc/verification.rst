@@ -441,3 +441,155 @@ throughput at occupancy 128                     0.475           0.468
 stride of four sets, occupancy 37               0.95            1.00
 one-bank stream, occupancy 37                   0.475           0.50
 =============================================== =============== ===============
+
+Formal proofs
+-------------
+
+SymbiYosys proves properties of ``bzd_tracker`` at the full size of the
+package (64 trackers, 128-bit pending bitmaps, 32 retry entries). A harness
+(``dv/formal/sby/bzd_tracker_fv.sv``) instantiates the unit and plays the
+lookup pipeline against it. One property module per group is bound into the
+harness, and ``dv/formal/sby/bzd_tracker.sby`` holds one task per group.
+
+Running the proofs
+^^^^^^^^^^^^^^^^^^
+
+You run every proof and every planted fault with ``make formal``. Each run
+prints a ``START`` and a ``DONE`` line, and the target ends with one result
+line per run. The exit status is not zero when a proof fails or gives no
+answer, when a planted fault is not caught, or when a tool is missing. The
+whole target took 4 minutes on 8 cores. ``FORMAL_JOBS`` (8) sets the runs in
+parallel and ``FORMAL_TIME_LIMIT`` (540 seconds) limits each run. The logs and
+counterexamples of a run are in ``build/formal/RUN/``.
+
+The solver is bitwuzla through the SMT engine of SymbiYosys. Yices was tried
+first and returned counterexamples that a replay of their own witness in the
+Yosys simulator contradicted, so it is not used.
+
+The proof front end has no ``$onehot``. The target therefore reads a copy of
+the unit, in ``build/formal/rtl/unit``, in which every ``$onehot(x)`` is
+written ``($countones(x) == 1)``.
+
+Harness and assumptions
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The harness issues at most one lookup per cycle, either the oldest ready retry
+entry or a new request, and carries it from S1 to S5. Response in, the two
+follow-up sinks, the region size, the request fields and the allocation fields
+are unconstrained except by the following contracts from the microarchitecture
+notes.
+
+* Reset is asserted in the first cycle only.
+* A new request issues only when the free retry entries exceed the new
+  requests in S2 to S5, so its park always finds an entry.
+* The S3 search result and every allocation made while the lookup is in S2 to
+  S4 mark it as a conflict, as the lock broadcast does. A lookup with a
+  conflict parks. Any lookup may also park without one.
+* Slot 0 is a request tracker on the lookup's own block. Slot 1 is used only
+  with slot 0, holds a block victim, a region victim or a recovery with the
+  lock grain of its kind, no follow-up and no CompAck, and never locks the
+  request's own block. An allocation takes no more trackers than
+  ``free_count`` shows.
+* A victim lock is taken only where the way locks allow it (a block without a
+  block lock, a region without a recovery lock or a victim of the same owner,
+  and a recovery region without any region lock).
+* Every allocation's count equals its pending targets (cores, or blocks of a
+  region victim).
+* The region size is at most 16 blocks and changes only while the unit is idle
+  and no lookup is in flight.
+* A re-park carries the entry's own request, and a new park carries a request
+  equal to no outstanding one, because a requester never reuses a transaction
+  id before completion.
+
+Each proof also frees signals that its properties do not depend on (cut
+points), which only adds behaviour. The lock and wake-up proofs let any active
+tracker retire at any time, the count and acknowledgement proofs free the retry
+queue outputs and the search result, and the retry proof frees the tracker pool
+outputs and the search result.
+
+Properties
+^^^^^^^^^^
+
+A bounded proof of depth N checks cycles 0 to N-1, where cycle 0 is the reset
+cycle. The first lookup issues in cycle 1 and reaches S5 in cycle 5. A proof by
+k-induction holds in every reachable state.
+
+============ ====================================================== ====================
+Task         Property                                               Result
+============ ====================================================== ====================
+``locks``    At most one active block lock on any block. At most    13 cycles
+             one recovery lock on any region, never beside a region
+             victim lock, and at most one region victim lock per
+             owner. Block and owner are chosen freely for the trace.
+``count``    For any tracker, a count decrements only when it is    12 cycles, snooped
+             not zero and exactly once per accepted InvAck or       cores 0 to 7
+             FwdAck. Once zero it stays zero, and the tracker
+             retires only at zero. Pending bits clear as the
+             screening table says. The follow-up is sent once,
+             after zero, on its own channel with the tracker's
+             fields and generation, only when owed (ReadSend,
+             GrantM, or a forward whose FwdAck had ``data_sent``
+             0). A retired tracker had its CompAck when expected.
+``ack``      An acknowledgement or data message is accepted         full proof,
+             exactly when it is valid, ready, its tracker is        k-induction of
+             active with the same generation, and the screening     depth 2
+             table awaits it. An accepted InvAck, FwdAck or
+             CompAck offered again during the same use of the
+             tracker is rejected.
+``retry``    A new park always finds an entry, free plus used       14 cycles
+             entries equal 32, and the free count equals the
+             parked requests not yet decided. A watched request
+             stays in exactly one entry until it is decided, is
+             issued only while parked, and never appears again
+             after its decision. A second request parked after it
+             is never issued while the first is ready.
+``progress`` No entry waits for two consecutive cycles while its    20 cycles
+             condition holds (its tracker and generation not
+             active, no active tracker in its set, or at least two
+             free trackers).
+============ ====================================================== ====================
+
+The count proof keeps the snooped cores of every allocation among cores 0 to
+7. Every core's pending bit and acknowledgement take the same path, and with
+128 possible targets the tenth cycle alone took the solver 7 minutes.
+The acknowledgement proof covers all 128 cores.
+
+Planted faults
+^^^^^^^^^^^^^^
+
+Each proof is shown able to fail. ``make formal`` applies one line below to a
+copy of the unit and runs the proof on it, and the run passes only when the
+proof fails. The lock, count, retry and wake-up faults use the bounded task of
+their proof. The acknowledgement fault uses ``ack_bmc``, a bounded task of 8
+cycles.
+
+============ ======================= =========================================== =====================
+Task         File                    Faulty line                                 Caught in cycle
+============ ======================= =========================================== =====================
+``locks``    bzd_tracker_search.sv   ``block_match`` requires ``region_lock``    10, two block locks
+``count``    bzd_tracker_screen.sv   an accepted FwdData also decrements         7, count steps down
+``ack``      bzd_tracker_screen.sv   ``entry_live`` ignores the generation       6, late ack accepted
+``retry``    bzd_retry_queue.sv      a new entry's older set is ``~used``        7, entry in flight
+``progress`` bzd_retry_queue.sv      a set wake also needs the tracker id        8, entry still waits
+============ ======================= =========================================== =====================
+
+Limits
+^^^^^^
+
+Only the acknowledgement screen has a full proof. For the other groups,
+k-induction at full size was tried with lemmas on the search key, the lookups
+in flight, the free count, the pending bitmaps and the age matrix, with
+bitwuzla, boolector and ABC's PDR. None finished within 10 minutes, and
+bounded runs of btormc and of ABC reached fewer cycles than bitwuzla in the
+same time. Deeper or full proofs need the reduced sizes that the package
+does not yet offer for proofs.
+
+A generation repeats after 256 allocations of one tracker, so an
+acknowledgement delayed that long can be accepted by a later use. The
+duplicate check therefore covers only the use that accepted the original.
+
+The lock exclusion, the count properties other than the follow-up, retry
+entry conservation and the age order are also concurrent assertions in
+``bzd_tracker_chk`` and ``bzd_retry_queue_chk`` and run in simulation. The
+acknowledgement table, the single follow-up and the two-cycle wake bound have
+no concurrent form in the checkers yet.

@@ -1,0 +1,104 @@
+# Formal proofs of the tracker unit
+
+SHELL := /bin/bash
+BUILD ?= build
+SBY ?= sby
+FORMAL_JOBS ?= 8
+FORMAL_TIME_LIMIT ?= 540
+
+FORMAL_SBY := dv/formal/sby/bzd_tracker.sby
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc bitwuzla perl timeout
+FORMAL_RTL := $(filter-out %_chk.sv,$(wildcard rtl/tracker/*.sv))
+
+# Proofs on the unchanged unit, each a task of the .sby file
+FORMAL_PROOFS := locks count ack retry progress
+
+# Planted faults: the file, the line as written and the faulty line. Each is applied to a copy
+# and run as the task of its proof, or as the bounded task given, which must fail.
+FAULT_locks_FILE := bzd_tracker_search.sv
+FAULT_locks_FROM := assign block_match[i] = active[i] && !trk[i].region_lock
+FAULT_locks_TO := assign block_match[i] = active[i] && trk[i].region_lock
+FAULT_count_FILE := bzd_tracker_screen.sv
+FAULT_count_FROM := OP_FWDDATA: ack_accept = take_forward;
+FAULT_count_TO := OP_FWDDATA: begin ack_accept = take_forward; update_count = take_forward; end
+FAULT_ack_FILE := bzd_tracker_screen.sv
+FAULT_ack_FROM := assign entry_live = active[ack.tracker] && (gen[ack.tracker] == ack.gen);
+FAULT_ack_TO := assign entry_live = active[ack.tracker];
+FAULT_ack_TASK := ack_bmc
+FAULT_retry_FILE := bzd_retry_queue.sv
+FAULT_retry_FROM := older[e] <= used;
+FAULT_retry_TO := older[e] <= ~used;
+FAULT_progress_FILE := bzd_retry_queue.sv
+FAULT_progress_FROM := WAIT_SET: wake[e] = (ret_set == entry_wait[e].set);
+FAULT_progress_TO := WAIT_SET: wake[e] = (ret_set == entry_wait[e].set) && (ret_tid == entry_wait[e].tid);
+
+PROOF_RESULTS := $(FORMAL_PROOFS:%=$(FORMAL_DIR)/%.result)
+FAULT_RESULTS := $(FORMAL_PROOFS:%=$(FORMAL_DIR)/fault-%.result)
+FAULT_UNITS := $(FORMAL_PROOFS:%=$(FORMAL_DIR)/rtl/fault-%/.done)
+FORMAL_RESULTS := $(PROOF_RESULTS) $(FAULT_RESULTS)
+
+# Run every proof and every planted fault, then report them all
+formal:
+	@missing=""; for tool in $(FORMAL_TOOLS); do \
+	  command -v $$tool > /dev/null || missing="$$missing $$tool"; \
+	done; \
+	if [[ -n $$missing ]]; then echo "formal: not installed:$$missing"; exit 1; fi
+	@rm -f $(FORMAL_RESULTS)
+	@echo "Running $(words $(FORMAL_PROOFS)) proofs and $(words $(FORMAL_PROOFS)) planted faults, $(FORMAL_JOBS) at a time"
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) -f $(firstword $(MAKEFILE_LIST)) $(FORMAL_RESULTS) || true
+	@echo "Formal results"; status=0; \
+	for result in $(FORMAL_RESULTS); do \
+	  if [[ -f $$result ]]; then cat $$result; else echo "FAIL $$(basename $$result .result): no result"; fi; \
+	  grep -q '^PASS' $$result 2> /dev/null || status=1; \
+	done; \
+	exit $$status
+
+# Copy the unit, with one portable spelling that the proof front end needs
+$(FORMAL_DIR)/rtl/unit/.done: $(FORMAL_RTL)
+	@mkdir -p $(@D)
+	@for file in $(FORMAL_RTL); do \
+	  perl -pe 's/\$$onehot\(([^()]*)\)/(\$$countones($$1) == 1)/g' $$file > $(@D)/$$(basename $$file); \
+	done
+	@touch $@
+
+# Apply one planted fault to a copy of the unit
+$(FAULT_UNITS): $(FORMAL_DIR)/rtl/fault-%/.done: $(FORMAL_DIR)/rtl/unit/.done
+	@mkdir -p $(@D)
+	@cp $(FORMAL_DIR)/rtl/unit/*.sv $(@D)/
+	@FROM='$(FAULT_$*_FROM)' TO='$(FAULT_$*_TO)' perl -pi -e 's/\Q$$ENV{FROM}\E/$$ENV{TO}/' $(@D)/$(FAULT_$*_FILE)
+	@if cmp -s $(@D)/$(FAULT_$*_FILE) $(FORMAL_DIR)/rtl/unit/$(FAULT_$*_FILE); then \
+	  echo "formal: fault $* was not applied, its line is gone from $(FAULT_$*_FILE)"; exit 1; \
+	fi
+	@touch $@
+
+# $(call formal_run,RUN,TASK,RTL DIR,EXPECTED STATUS,FAULT)
+define formal_run
+	@echo "START $(1)"
+	@rm -rf $(FORMAL_DIR)/$(1)
+	@BZD_FV_RTL=$(abspath $(3)) timeout $(FORMAL_TIME_LIMIT) $(SBY) -f -d $(FORMAL_DIR)/$(1) $(FORMAL_SBY) $(2) \
+	  > $(FORMAL_DIR)/$(1).log 2>&1 || true
+	@dir=$(FORMAL_DIR)/$(1); \
+	status=$$(awk '{print $$1; exit}' $$dir/status 2> /dev/null); \
+	mode=$$(awk '$$1 == "mode" {print $$2}' $$dir/config.sby 2> /dev/null); \
+	depth=$$(awk '$$1 == "depth" {print $$2}' $$dir/config.sby 2> /dev/null); \
+	where=$$(grep -m 1 -o 'failed assertion [^ ]* at [^ ]*' $$dir/logfile.txt 2> /dev/null | awk '{print $$NF}'); \
+	if [[ $$mode == prove ]]; then scope="proved by k-induction of depth $$depth"; \
+	else scope="no failure within $$depth cycles after reset"; fi; \
+	if [[ -z $$status ]]; then line="FAIL $(1): no answer within $(FORMAL_TIME_LIMIT) s, see $$dir.log"; \
+	elif [[ $(4) == PASS && $$status == PASS ]]; then line="PASS $(1): $$scope"; \
+	elif [[ $(4) == PASS ]]; then line="FAIL $(1): $$status at $$where, see $$dir/logfile.txt"; \
+	elif [[ $$status == FAIL ]]; then line="PASS $(1): fault caught at $$where ($(5))"; \
+	elif [[ $$status == PASS ]]; then line="FAIL $(1): fault not caught, $$scope ($(5))"; \
+	else line="FAIL $(1): $$status, see $$dir/logfile.txt"; fi; \
+	echo "$$line" > $(FORMAL_DIR)/$(1).result; \
+	echo "DONE  $$line"
+endef
+
+$(FAULT_RESULTS): $(FORMAL_DIR)/fault-%.result: $(FORMAL_DIR)/rtl/fault-%/.done $(FORMAL_SBY)
+	$(call formal_run,fault-$*,$(or $(FAULT_$*_TASK),$*),$(FORMAL_DIR)/rtl/fault-$*,FAIL,$(FAULT_$*_FILE): $(FAULT_$*_TO))
+
+$(PROOF_RESULTS): $(FORMAL_DIR)/%.result: $(FORMAL_DIR)/rtl/unit/.done $(FORMAL_SBY)
+	$(call formal_run,$*,$*,$(FORMAL_DIR)/rtl/unit,PASS,)
+
+.PHONY: formal

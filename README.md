@@ -69,7 +69,8 @@ make ci
 runs lint (Verilator -Wall and slang), elab (synthesis lint for latches, loops
 and undriven or multiply driven nets) and every unit and top-level test under
 the simulator and Verilator. `.ci/run` installs what is missing and calls it.
-`make help` lists the other targets: `model` (Murphi), `synth` and `mutants`.
+`make help` lists the other targets: `model` (Murphi), `formal`, `synth` and
+`mutants`.
 
 ## Measured results
 
@@ -117,7 +118,7 @@ under Verilator. Layout (`make pnr`) has not been run.
   previous decisions to the set, so the slice then evicts where it could fold.
 - The directed test descriptions drawn from the Murphi models
   (dv/tests/cases/murphi_*.txt) are not yet implemented in the harness. The
-  SymbiYosys proofs of the trackers and the
-  `formal` target are not in the repository yet. The mutant table is drawn and
+  SymbiYosys proofs of the trackers (`make formal`, outside CI) are bounded at
+  12 to 20 cycles except the acknowledgement screening, which is a full proof. The mutant table is drawn and
   committed, and no mutant has been run.
 - Timing paths within 100 ps of the clock are listed in doc/timing.rst.
