@@ -15,6 +15,7 @@ rtl/if/bzd_follow_if.sv
 rtl/if/bzd_msg_if.sv
 rtl/if/bzd_req_if.sv
 rtl/if/bzd_search_if.sv
+rtl/if/bzd_sent_if.sv
 rtl/if/bzd_victim_if.sv
 rtl/lib/bzd_arb_rr.sv
 rtl/lib/bzd_fifo.sv

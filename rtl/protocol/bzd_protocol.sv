@@ -13,6 +13,7 @@ module bzd_protocol
     bzd_decide_if.protocol dec,
     bzd_egress_if.protocol egr,
     bzd_follow_if.protocol fol,
+    bzd_sent_if.protocol sent,
     bzd_msg_if.sink pace,
     bzd_msg_if.sink err,
     bzd_buf_if.protocol buf_if,
@@ -69,6 +70,10 @@ module bzd_protocol
   bzd_msg_t snp_src_msg[SNP_SOURCES];
   logic [SNP_SOURCES-1:0] snp_src_pop;
   logic snp_dir_inv;
+  // verilator lint_off UNUSEDSIGNAL
+  // The sent report reads only the BackInv fields of the flit.
+  bzd_hdr_t snp_out_header;
+  // verilator lint_on UNUSEDSIGNAL
 
   logic rsp_dec_valid;
   bzd_msg_t rsp_dec_msg;
@@ -152,6 +157,21 @@ module bzd_protocol
       .out_credit(snp_out_credit),
       .dir_inv_sent(snp_dir_inv)
   );
+
+  // Report every BackInv that has left on snoop out to the trackers. A region victim's
+  // owner may acknowledge a block only once this report has arrived.
+  assign snp_out_header = bzd_hdr_t'(snp_out_flit);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) sent.valid <= 1'b0;
+    else sent.valid <= snp_out_valid && (snp_out_header.opcode == OP_BACKINV);
+  end
+
+  always_ff @(posedge clk) begin
+    sent.tid  <= snp_out_header.tracker;
+    sent.gen  <= snp_out_header.gen;
+    sent.mask <= snp_out_header.mask;
+  end
 
   // Response decisions
   bzd_fifo #(

@@ -81,6 +81,7 @@ module bzd_top
   bzd_egress_if egr ();
   bzd_follow_if fol ();
   bzd_ack_if ack_bus ();
+  bzd_sent_if sent ();
   bzd_buf_if buf_if ();
   bzd_msg_if pace ();
   bzd_msg_if err ();
@@ -155,6 +156,7 @@ module bzd_top
       .srch(srch),
       .ack(ack_bus),
       .fol(fol),
+      .sent(sent),
       .ev(ev_tracker)
   );
 
@@ -168,6 +170,7 @@ module bzd_top
       .dec(dec_bus),
       .egr(egr),
       .fol(fol),
+      .sent(sent),
       .pace(pace),
       .err(err),
       .buf_if(buf_if),

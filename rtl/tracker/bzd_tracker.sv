@@ -9,6 +9,7 @@ module bzd_tracker
           bzd_search_if.tracker srch,
           bzd_ack_if.tracker    ack,
           bzd_follow_if.tracker fol,
+          bzd_sent_if.tracker   sent,
           bzd_event_if.source   ev
 );
 
@@ -145,6 +146,12 @@ module bzd_tracker
       .gen               (gen),
       .trk               (trk),
       .compack_due       (compack_due),
+      .alloc_valid       (alloc_valid),
+      .alloc_tid         (alloc_tid),
+      .sent_valid        (sent.valid),
+      .sent_tracker      (sent.tid),
+      .sent_gen          (sent.gen),
+      .sent_mask         (sent.mask),
       .update_valid      (update_valid),
       .update_tid        (update_tid),
       .update_core_clear (update_core_clear),

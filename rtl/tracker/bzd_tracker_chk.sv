@@ -27,10 +27,19 @@ module bzd_tracker_chk
     input logic             ack_valid,
     input logic             ack_ready,
     input logic             ack_accept,
+    input logic [      4:0] ack_opcode,
+    input logic [TRK_W-1:0] ack_tracker,
+    input logic [      3:0] ack_block,
     input logic             update_valid,
     input logic [TRK_W-1:0] update_tid,
     input logic             update_count,
     input logic             update_compack,
+
+    // BackInvs sent on snoop out
+    input logic                    sent_valid,
+    input logic [       TRK_W-1:0] sent_tracker,
+    input logic [       GEN_W-1:0] sent_gen,
+    input logic [GROUP_BLOCKS-1:0] sent_mask,
 
     // Follow-ups
     input logic         rsp_valid,
@@ -50,6 +59,8 @@ module bzd_tracker_chk
   logic [NUM_TRACKERS-1:0] zero_seen;
   logic [NUM_TRACKERS-1:0] alloc_hit;
   logic [   TRK_CNT_W-1:0] alloc_count;
+  logic [GROUP_BLOCKS-1:0] reported      [NUM_TRACKERS];
+  logic                    region_wbdata;
 
   // Two aligned regions overlap when they agree above the larger one's size
   function automatic logic regions_overlap(
@@ -131,14 +142,17 @@ module bzd_tracker_chk
 
   // Per-tracker counting
   for (genvar i = 0; i < NUM_TRACKERS; i++) begin : gen_trk
-    logic [PENDING_W-1:0] pending_total;
-    logic [PENDING_W-1:0] count;
-    logic                 decrement;
-    logic                 finished;
-    logic [PENDING_W-1:0] count_last;
-    logic                 decrement_last;
-    logic                 active_last;
-    logic                 finished_last;
+    logic [   PENDING_W-1:0] pending_total;
+    logic [   PENDING_W-1:0] count;
+    logic                    decrement;
+    logic                    finished;
+    logic [   PENDING_W-1:0] count_last;
+    logic                    decrement_last;
+    logic                    active_last;
+    logic                    finished_last;
+    logic [GROUP_BLOCKS-1:0] pending_blocks_last;
+    logic [GROUP_BLOCKS-1:0] reported_last;
+    logic                    region_last;
 
     assign alloc_hit[i] = (alloc_valid[0] && alloc_tid[0] == TRK_W'(i)) ||
         (alloc_valid[1] && alloc_tid[1] == TRK_W'(i));
@@ -157,10 +171,24 @@ module bzd_tracker_chk
     // Keep last cycle's values. Explicit flops stand in for $past, which one simulator
     // shares between generate iterations.
     always_ff @(posedge clk) begin
-      count_last     <= count;
-      decrement_last <= decrement;
-      active_last    <= active[i];
-      finished_last  <= finished;
+      pending_blocks_last <= trk[i].pending_blocks;
+      reported_last       <= reported[i];
+      region_last         <= (trk[i].kind == TRK_EVICT_REGION);
+      count_last          <= count;
+      decrement_last      <= decrement;
+      active_last         <= active[i];
+      finished_last       <= finished;
+    end
+
+    // Remember the BackInvs reported for this allocation
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        reported[i] <= '0;
+      end else if (alloc_hit[i]) begin
+        reported[i] <= '0;
+      end else if (sent_valid && sent_tracker == TRK_W'(i) && active[i] && gen[i] == sent_gen) begin
+        reported[i] <= reported[i] | sent_mask;
+      end
     end
 
     // Remember whether this allocation has reached zero
@@ -187,10 +215,25 @@ module bzd_tracker_chk
     a_retire_finished :
     assert property (@(posedge clk) disable iff (!rst_n)
         active_last && !active[i] |-> finished_last);
+
+    // A region victim releases a block only after its BackInv has left the slice
+    a_region_release_after_backinv :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active_last && active[i] && region_last |->
+        (pending_blocks_last & ~trk[i].pending_blocks & ~reported_last) == '0);
+
     a_follow_owed :
     assert property (@(posedge clk) disable iff (!rst_n)
         follow_pend[i] |-> active[i] && trk[i].count == '0 && trk[i].follow != FOLLOW_NONE);
   end
+
+  // Region victim data is taken only for a block whose BackInv has left
+  assign region_wbdata = ack_accept && (ack_opcode == OP_WBDATA) &&
+      (trk[ack_tracker].kind == TRK_EVICT_REGION);
+
+  a_region_wbdata_after_backinv :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      region_wbdata |-> reported[ack_tracker][ack_block]);
 
   // Handshakes
   a_accept_needs_valid :
@@ -235,10 +278,17 @@ bind bzd_tracker bzd_tracker_chk u_bzd_tracker_chk (
     .ack_valid     (ack_valid),
     .ack_ready     (ack_ready),
     .ack_accept    (ack_accept),
+    .ack_opcode    (ack_event.opcode),
+    .ack_tracker   (ack_event.tracker),
+    .ack_block     (ack_event.addr[3:0]),
     .update_valid  (update_valid),
     .update_tid    (update_tid),
     .update_count  (update_count),
     .update_compack(update_compack),
+    .sent_valid    (sent.valid),
+    .sent_tracker  (sent.tid),
+    .sent_gen      (sent.gen),
+    .sent_mask     (sent.mask),
     .rsp_valid     (rsp_valid),
     .rsp_ready     (rsp_ready),
     .rsp_msg       (rsp_msg),

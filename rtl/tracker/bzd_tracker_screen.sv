@@ -19,6 +19,16 @@ module bzd_tracker_screen
     input bzd_trk_alloc_t                    trk        [NUM_TRACKERS],
     input logic           [NUM_TRACKERS-1:0] compack_due,
 
+    // Allocation at S5
+    input logic             alloc_valid[2],
+    input logic [TRK_W-1:0] alloc_tid  [2],
+
+    // BackInvs sent on snoop out
+    input logic                    sent_valid,
+    input logic [       TRK_W-1:0] sent_tracker,
+    input logic [       GEN_W-1:0] sent_gen,
+    input logic [GROUP_BLOCKS-1:0] sent_mask,
+
     // Update of the addressed tracker
     output logic                    update_valid,
     output logic [       TRK_W-1:0] update_tid,
@@ -57,8 +67,8 @@ module bzd_tracker_screen
   logic          [GROUP_BLOCKS-1:0] own_bit;
   logic          [GROUP_BLOCKS-1:0] region_mask;
   logic                             mask_as_sent;
-  logic                             mask_one_pending;
-  logic                             wb_block_pending;
+  logic                             mask_one_open;
+  logic                             wb_block_open;
   logic                             take_invack;
   logic                             take_region_invack;
   logic                             take_forward;
@@ -67,6 +77,9 @@ module bzd_tracker_screen
   logic                             take_compack;
   logic                             valid_in;
   logic                             reject;
+  logic                             sent_live;
+  logic          [GROUP_BLOCKS-1:0] sent_blocks        [NUM_TRACKERS];
+  logic          [GROUP_BLOCKS-1:0] open_blocks        [NUM_TRACKERS];
 
   // Hold ready low until the first cycle after reset
   always_ff @(posedge clk) begin
@@ -74,7 +87,27 @@ module bzd_tracker_screen
     else ack_ready <= 1'b1;
   end
 
-  assign valid_in = ack_valid && ack_ready;
+  assign valid_in  = ack_valid && ack_ready;
+
+  // Record the BackInvs that have left for each tracker's current use
+  assign sent_live = sent_valid && active[sent_tracker] && (gen[sent_tracker] == sent_gen);
+
+  for (genvar t = 0; t < NUM_TRACKERS; t++) begin : gen_sent
+    logic alloc_hit;
+
+    assign alloc_hit = (alloc_valid[0] && (alloc_tid[0] == TRK_W'(t))) ||
+        (alloc_valid[1] && (alloc_tid[1] == TRK_W'(t)));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) sent_blocks[t] <= '0;
+      else if (alloc_hit) sent_blocks[t] <= '0;
+      else if (sent_live && (sent_tracker == TRK_W'(t)))
+        sent_blocks[t] <= sent_blocks[t] | sent_mask;
+    end
+
+    // Mask before the tracker mux, so the screen path gains no gate
+    assign open_blocks[t] = trk[t].pending_blocks & sent_blocks[t];
+  end
 
   // Read the addressed tracker
   assign entry_kind = bzd_trk_kind_e'(trk[ack.tracker].kind);
@@ -84,7 +117,7 @@ module bzd_tracker_screen
   assign entry_requester = trk[ack.tracker].requester;
   assign entry_follow = bzd_follow_e'(trk[ack.tracker].follow);
   assign entry_cores = trk[ack.tracker].pending_cores;
-  assign entry_blocks = trk[ack.tracker].pending_blocks;
+  assign entry_blocks = open_blocks[ack.tracker];
   assign entry_live = active[ack.tracker] && (gen[ack.tracker] == ack.gen);
   assign core_pending = entry_cores[ack.src];
   assign is_owner = (ack.src == entry_requester);
@@ -109,16 +142,16 @@ module bzd_tracker_screen
     endcase
   end
 
-  assign mask_one_pending = $onehot(ack.mask) && ((ack.mask & ~entry_blocks) == '0);
-  assign wb_block_pending = entry_blocks[ack.addr[BLOCK_INDEX_W-1:0]];
+  assign mask_one_open = $onehot(ack.mask) && ((ack.mask & ~entry_blocks) == '0);
+  assign wb_block_open = entry_blocks[ack.addr[BLOCK_INDEX_W-1:0]];
 
   // Screen each message type
   assign take_invack = !is_region_victim && !is_forward && core_pending && addr_block && mask_as_sent;
-  assign take_region_invack = is_region_victim && is_owner && addr_block && mask_one_pending;
+  assign take_region_invack = is_region_victim && is_owner && addr_block && mask_one_open;
   assign take_forward = is_forward && core_pending && addr_block;
   assign take_wbdata = !is_request && !is_region_victim && core_pending &&
       (entry_region_lock ? addr_region : addr_block);
-  assign take_region_wbdata = is_region_victim && is_owner && addr_group && wb_block_pending;
+  assign take_region_wbdata = is_region_victim && is_owner && addr_group && wb_block_open;
   assign take_compack = compack_due[ack.tracker] && is_owner && addr_block;
 
   always_comb begin

@@ -20,6 +20,7 @@ package bzd_tracker_ref_pkg;
     bit compack_seen;
     bit [NUM_CORES-1:0] pending_cores;
     bit [GROUP_BLOCKS-1:0] pending_blocks;
+    bit [GROUP_BLOCKS-1:0] sent_blocks;
     int count;
     bit follow_owed;
     bit follow_llc;
@@ -91,6 +92,10 @@ package bzd_tracker_ref_pkg;
     bit ack_ready;
     bzd_ack_t ack;
     bit ack_accept;
+    bit sent_valid;
+    bit [TRK_W-1:0] sent_tid;
+    bit [GEN_W-1:0] sent_gen;
+    bit [GROUP_BLOCKS-1:0] sent_mask;
     bit fol_rsp_valid;
     bit fol_rsp_ready;
     bzd_msg_t fol_rsp_msg;
@@ -142,6 +147,8 @@ package bzd_tracker_ref_pkg;
     int stat_compack_first;
     int stat_out_of_order;
     int stat_reset_dropped;
+    int stat_sent_reports;
+    int stat_early_rejected;
     int recent_retire_cycle[$];
     int recent_retire_set[$];
 
@@ -254,7 +261,7 @@ package bzd_tracker_ref_pkg;
             TRK_EVICT_REGION:
             return a.src == t.data.requester && address_ok && $countones(
                 a.mask
-            ) == 1 && (a.mask & t.pending_blocks) != 0;
+            ) == 1 && (a.mask & t.pending_blocks & t.sent_blocks) != 0;
             default:
             return t.pending_cores[a.src] && address_ok && a.mask == (t.data.region_lock ? bzd_region_mask(
                 t.data.addr, t.data.rlog
@@ -271,7 +278,7 @@ package bzd_tracker_ref_pkg;
                 a.addr
             ) == bzd_group_base(
                 t.data.addr
-            ) && t.pending_blocks[a.addr[3:0]];
+            ) && t.pending_blocks[a.addr[3:0]] && t.sent_blocks[a.addr[3:0]];
             TRK_RECOVER:
             return t.pending_cores[a.src] && (t.data.region_lock ? same_region(
                 a.addr, t.data.addr, t.data.rlog
@@ -281,6 +288,16 @@ package bzd_tracker_ref_pkg;
         end
         default: return 0;
       endcase
+    endfunction
+
+    // Region victim acknowledgement of a pending block whose BackInv has not left
+    function bit early(bzd_ack_t a);
+      tracker_t t = trk[a.tracker];
+      bit [3:0] block = a.addr[3:0];
+      if (!t.active || a.gen != t.gen || t.data.kind != TRK_EVICT_REGION) return 0;
+      if (a.opcode == OP_INVACK) return (a.mask & t.pending_blocks & ~t.sent_blocks) != 0;
+      if (a.opcode == OP_WBDATA) return t.pending_blocks[block] && !t.sent_blocks[block];
+      return 0;
     endfunction
 
     // Apply an accepted acknowledgement
@@ -565,7 +582,15 @@ package bzd_tracker_ref_pkg;
           reject_count.push_back(r);
           stat_rejected++;
           if (trk[s.ack.tracker].gen_known && s.ack.gen != trk[s.ack.tracker].gen) stat_stale_gen++;
+          if (early(s.ack)) stat_early_rejected++;
         end
+      end
+
+      // Count a BackInv report for acknowledgements from the next cycle on
+      if (s.sent_valid) begin
+        stat_sent_reports++;
+        if (trk[s.sent_tid].active && trk[s.sent_tid].gen == s.sent_gen)
+          trk[s.sent_tid].sent_blocks |= s.sent_mask;
       end
 
       // Check the follow-ups of this cycle
@@ -700,6 +725,7 @@ package bzd_tracker_ref_pkg;
       trk[id].compack_seen = 0;
       trk[id].pending_cores = data.pending_cores;
       trk[id].pending_blocks = data.pending_blocks;
+      trk[id].sent_blocks = '0;
       trk[id].count = data.count;
       trk[id].follow_owed = 0;
       trk[id].zero_events = 0;

@@ -14,7 +14,16 @@ module tb_bzd_tracker;
     bzd_ack_t ack;
     bit legit;
     int use_serial;
+    int report_serial;
   } ack_item_t;
+
+  typedef struct {
+    int due;
+    int serial;
+    bit [TRK_W-1:0] tid;
+    bit [GEN_W-1:0] gen;
+    bit [GROUP_BLOCKS-1:0] mask;
+  } report_item_t;
 
   typedef struct {
     bit valid;
@@ -45,6 +54,7 @@ module tb_bzd_tracker;
   bzd_search_if srch ();
   bzd_ack_if ack ();
   bzd_follow_if fol ();
+  bzd_sent_if sent ();
   bzd_event_if ev ();
 
   bzd_tracker u_dut (
@@ -54,6 +64,7 @@ module tb_bzd_tracker;
       .srch (srch),
       .ack  (ack),
       .fol  (fol),
+      .sent (sent),
       .ev   (ev)
   );
 
@@ -71,6 +82,12 @@ module tb_bzd_tracker;
   bit ack_done[int];
   sent_ack_t sent_acks[$];
   int legit_rejected = 0;
+
+  // BackInv reports, and hostile early acknowledgements that hold back a report
+  report_item_t report_queue[$];
+  int report_serial = 0;
+  int report_cycle[int];
+  int hostile_hold[int];
 
   // Follow-up sink
   int ready_percent = 100;
@@ -218,6 +235,10 @@ module tb_bzd_tracker;
       s.ack_ready = ack.ready;
       s.ack = ack.ack;
       s.ack_accept = ack.accept;
+      s.sent_valid = sent.valid;
+      s.sent_tid = sent.tid;
+      s.sent_gen = sent.gen;
+      s.sent_mask = sent.mask;
       s.fol_rsp_valid = fol.rsp_valid;
       s.fol_rsp_ready = fol.rsp_ready;
       s.fol_rsp_msg = fol.rsp_msg;
@@ -314,7 +335,8 @@ module tb_bzd_tracker;
   endfunction
 
   // Queue an acknowledgement, kept in due order
-  function automatic int push_ack(int due, bzd_ack_t a, bit legit, int use_serial);
+  function automatic int push_ack(int due, bzd_ack_t a, bit legit, int use_serial,
+                                  int report = -1);
     ack_item_t item;
     int position;
     item.due = due;
@@ -322,6 +344,7 @@ module tb_bzd_tracker;
     item.ack = a;
     item.legit = legit;
     item.use_serial = use_serial;
+    item.report_serial = report;
     position = ack_queue.size();
     while (position > 0 && ack_queue[position-1].due > due) position--;
     ack_queue.insert(position, item);
@@ -342,6 +365,71 @@ module tb_bzd_tracker;
     return a;
   endfunction
 
+  // Queue a BackInv report, kept in due order
+  function automatic int push_report(int due, int tid, bit [GEN_W-1:0] gen,
+                                     bit [GROUP_BLOCKS-1:0] mask);
+    report_item_t item;
+    int position;
+    item.due = due;
+    item.serial = report_serial++;
+    item.tid = TRK_W'(tid);
+    item.gen = gen;
+    item.mask = mask;
+    position = report_queue.size();
+    while (position > 0 && report_queue[position-1].due > due) position--;
+    report_queue.insert(position, item);
+    return item.serial;
+  endfunction
+
+  // A report waits while a hostile early acknowledgement of its block is unanswered
+  function automatic bit report_held(report_item_t item);
+    foreach (item.mask[block]) begin
+      int key = int'(item.tid) * GROUP_BLOCKS + block;
+      if (item.mask[block] && hostile_hold.exists(key) && !ack_done.exists(hostile_hold[key]))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // Drive one due report per cycle
+  initial begin
+    sent.valid = 1'b0;
+    forever begin
+      int pick;
+      @(negedge clk);
+      pick = -1;
+      if (!rst_n) begin
+        sent.valid = 1'b0;
+        continue;
+      end
+      foreach (report_queue[i]) begin
+        if (pick < 0 && report_queue[i].due <= cycle && !report_held(report_queue[i])) pick = i;
+      end
+      if (pick >= 0) begin
+        report_item_t item;
+        item = report_queue[pick];
+        report_queue.delete(pick);
+        report_cycle[item.serial] = cycle;
+        sent.valid = 1'b1;
+        sent.tid = item.tid;
+        sent.gen = item.gen;
+        sent.mask = item.mask;
+      end else begin
+        sent.valid = 1'b0;
+        sent.tid = TRK_W'($urandom());
+        sent.gen = GEN_W'($urandom());
+        sent.mask = GROUP_BLOCKS'($urandom());
+      end
+    end
+  end
+
+  // An acknowledgement of a reported BackInv may go only after the report's cycle
+  function automatic bit ack_free(ack_item_t item);
+    if (item.due > cycle) return 0;
+    if (item.report_serial < 0) return 1;
+    return report_cycle.exists(item.report_serial) && report_cycle[item.report_serial] < cycle;
+  endfunction
+
   // Drive acknowledgements one at a time, holding each until ready
   initial begin
     ack.valid = 1'b0;
@@ -354,9 +442,15 @@ module tb_bzd_tracker;
         continue;
       end
       if (ack_busy && have_previous && previous.ack_valid && previous.ack_ready) ack_busy = 0;
-      if (!ack_busy && ack_queue.size() > 0 && ack_queue[0].due <= cycle) begin
-        ack_current = ack_queue.pop_front();
-        ack_busy = 1;
+      if (!ack_busy) begin
+        int pick;
+        pick = -1;
+        foreach (ack_queue[i]) if (pick < 0 && ack_free(ack_queue[i])) pick = i;
+        if (pick >= 0) begin
+          ack_current = ack_queue[pick];
+          ack_queue.delete(pick);
+          ack_busy = 1;
+        end
       end
       ack.valid = ack_busy;
       ack.ack   = ack_busy ? ack_current.ack : bzd_ack_t'({$urandom(), $urandom(), $urandom()});
@@ -381,6 +475,8 @@ module tb_bzd_tracker;
     rst_n = 1'b0;
     ack_queue.delete();
     sent_acks.delete();
+    report_queue.delete();
+    hostile_hold.delete();
     repeat (cycles) @(posedge clk);
     #1;
     if (fresh_model) begin

@@ -218,6 +218,14 @@ task automatic case_stale_generation();
   settle();
 endtask
 
+// Drive BackInv reports, one a cycle, and wait until the last can be acknowledged
+task automatic report_backinvs(int tid, bit [GEN_W-1:0] gen, bit [GROUP_BLOCKS-1:0] blocks);
+  int last = -1;
+  foreach (blocks[block]) if (blocks[block]) last = push_report(cycle, tid, gen, GROUP_BLOCKS'(1) << block);
+  while (last >= 0 && !report_cycle.exists(last)) @(negedge clk);
+  @(negedge clk);
+endtask
+
 // Region victim acknowledgements come only from the owner and only for pending blocks
 task automatic case_region_victim();
   int tid;
@@ -249,6 +257,7 @@ task automatic case_region_victim();
   directed_check(way_lock == NUM_WAYS'(1) << 6, "victim way not locked");
   search_result(block_addr(1, 3, 5, 3), test_set(1), blk_hit, reg_hit, rq_hit, way_lock);
   directed_check(!reg_hit && !blk_hit, "region lock found for another region");
+  report_backinvs(tid, gen, presence);
 
   // Screen acknowledgements by owner and pending block
   expect_ack(make_ack(OP_INVACK, 7, tid, gen, base, GROUP_BLOCKS'(1) << (first + 2), 0), 0,
@@ -297,6 +306,92 @@ task automatic case_region_victim();
              "S victim InvAck from a non-sharer");
   expect_ack(make_ack(OP_INVACK, 2, tid, gen, d.addr, '0, 0), 1, "S victim last InvAck");
   wait_free(NUM_TRACKERS, 10, "S victim retire");
+  settle();
+endtask
+
+// The owner of a region victim may answer a block only after that block's BackInv has left
+task automatic case_region_early_ack();
+  int tid;
+  int other_tid;
+  bit [GEN_W-1:0] gen;
+  bit [GEN_W-1:0] other_gen;
+  bit [BADDR_W-1:0] base = block_addr(2, 1, 0, 3);
+  bit [3:0] first = base[3:0];
+  bit [GROUP_BLOCKS-1:0] bit1;
+  bit [GROUP_BLOCKS-1:0] bit4;
+  bit [GROUP_BLOCKS-1:0] bit6;
+  bzd_trk_alloc_t d = blank_alloc();
+  int report;
+  int serial;
+  $display("case: region victim acknowledgements ahead of their BackInvs");
+  bit1 = GROUP_BLOCKS'(1) << (first + 1);
+  bit4 = GROUP_BLOCKS'(1) << (first + 4);
+  bit6 = GROUP_BLOCKS'(1) << (first + 6);
+  d.kind = TRK_EVICT_REGION;
+  d.addr = base;
+  d.region_lock = 1'b1;
+  d.rlog = 3'd3;
+  d.set = test_set(2);
+  d.way_mask = NUM_WAYS'(1) << 3;
+  d.requester = 7'd44;
+  d.pending_cores = core_bit(44);
+  d.pending_blocks = bit1 | bit4 | bit6;
+  d.count = 8'd3;
+  s5_alloc(d, tid, gen);
+  s5_alloc(req_alloc(block_addr(2, 2, 0, 3), test_set(2), 4, 9, 3, FOLLOW_NONE, GRANT_E, '0),
+           other_tid, other_gen);
+  repeat (2) @(negedge clk);
+
+  // Answer before any BackInv has left
+  expect_ack(make_ack(OP_INVACK, 44, tid, gen, base, bit1, 0), 0,
+             "InvAck of a block whose BackInv has not left");
+  expect_ack(make_ack(OP_WBDATA, 44, tid, gen, base + 1, '0, 0), 0,
+             "WbData of a block whose BackInv has not left");
+
+  // Reports of another use or another tracker count for nothing
+  report_backinvs(tid, gen - 1, bit1);
+  report_backinvs(other_tid, other_gen, bit1);
+  expect_ack(make_ack(OP_INVACK, 44, tid, gen, base, bit1, 0), 0,
+             "InvAck after reports of another generation and tracker");
+
+  // A report counts from the cycle after it
+  report = push_report(cycle + 1, tid, gen, bit1);
+  serial = push_ack(cycle + 1, make_ack(OP_INVACK, 44, tid, gen, base, bit1, 0), 0, -1);
+  while (!ack_done.exists(serial)) @(negedge clk);
+  directed_check(report_cycle.exists(report), "report not driven");
+  directed_check(ack_result[serial] == 0, "InvAck accepted in the cycle of its BackInv report");
+  expect_ack(make_ack(OP_WBDATA, 44, tid, gen, base + 1, '0, 0), 1,
+             "WbData after the BackInv report");
+  expect_ack(make_ack(OP_INVACK, 44, tid, gen, base, bit1, 0), 1,
+             "InvAck after the BackInv report");
+
+  // The remaining blocks still wait for their own reports
+  expect_ack(make_ack(OP_INVACK, 44, tid, gen, base, bit6, 0), 0,
+             "InvAck of the last block while its BackInv waits");
+  report_backinvs(tid, gen, bit4);
+  expect_ack(make_ack(OP_WBDATA, 44, tid, gen, base + 6, '0, 0), 0,
+             "WbData of the last block while its BackInv waits");
+  expect_ack(make_ack(OP_INVACK, 44, tid, gen, base, bit4, 0), 1, "InvAck, second block");
+  repeat (6) @(negedge clk);
+  directed_check(srch.free_count == NUM_TRACKERS - 2,
+                 "region victim retired with a BackInv not yet sent");
+  report_backinvs(tid, gen, bit6);
+  expect_ack(make_ack(OP_INVACK, 44, tid, gen, base, bit6, 0), 1, "InvAck, last block");
+  expect_ack(make_ack(OP_COMPACK, 9, other_tid, other_gen, block_addr(2, 2, 0, 3), '0, 0), 1,
+             "CompAck of the other tracker");
+  wait_free(NUM_TRACKERS, 10, "region victim retire");
+
+  // A report for the retired use does not carry over to the next use of the id
+  report_backinvs(tid, gen, bit1);
+  s5_alloc(d, tid, gen);
+  repeat (2) @(negedge clk);
+  expect_ack(make_ack(OP_INVACK, 44, tid, gen, base, bit1, 0), 0,
+             "InvAck of a new use after a report of the old one");
+  report_backinvs(tid, gen, bit1 | bit4 | bit6);
+  expect_ack(make_ack(OP_INVACK, 44, tid, gen, base, bit1, 0), 1, "new use, first block");
+  expect_ack(make_ack(OP_INVACK, 44, tid, gen, base, bit4, 0), 1, "new use, second block");
+  expect_ack(make_ack(OP_INVACK, 44, tid, gen, base, bit6, 0), 1, "new use, last block");
+  wait_free(NUM_TRACKERS, 10, "new use retire");
   settle();
 endtask
 
@@ -650,6 +745,7 @@ task automatic run_directed();
   case_never_snooped();
   case_stale_generation();
   case_region_victim();
+  case_region_early_ack();
   case_recovery();
   case_park_after_retire();
   case_wake();

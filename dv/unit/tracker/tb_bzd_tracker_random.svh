@@ -60,6 +60,8 @@ function automatic void answer_allocation(int c, int tid, bit [GEN_W-1:0] gen, b
       end
     end
     TRK_EVICT_BLOCK: begin
+      // Report the BackInv of an owned block, which counts for nothing at a block victim
+      if (d.count == 1) void'(push_report(c + 1, tid, gen, GROUP_BLOCKS'(1) << d.addr[3:0]));
       foreach (d.pending_cores[core]) begin
         if (!d.pending_cores[core]) continue;
         due = c + random_range(ack_delay_min, ack_delay_max);
@@ -80,8 +82,10 @@ function automatic void answer_allocation(int c, int tid, bit [GEN_W-1:0] gen, b
     TRK_EVICT_REGION: begin
       int step = 0;
       foreach (d.pending_blocks[block]) begin
+        int report;
         if (!d.pending_blocks[block]) continue;
-        due = c + step * int'(ctl.pace) + random_range(ack_delay_min, ack_delay_max);
+        report = push_report(c + 1 + step * int'(ctl.pace), tid, gen, GROUP_BLOCKS'(1) << block);
+        due = c + 1 + step * int'(ctl.pace) + random_range(ack_delay_min, ack_delay_max);
         step++;
         if ($urandom_range(1))
           void'(push_ack(
@@ -90,7 +94,8 @@ function automatic void answer_allocation(int c, int tid, bit [GEN_W-1:0] gen, b
                   OP_WBDATA, d.requester, tid, gen, bzd_group_base(d.addr) | BADDR_W'(block), '0, 0
               ),
               1,
-              use_serial
+              use_serial,
+              report
           ));
         void'(push_ack(
             due,
@@ -98,7 +103,8 @@ function automatic void answer_allocation(int c, int tid, bit [GEN_W-1:0] gen, b
                 OP_INVACK, d.requester, tid, gen, d.addr, GROUP_BLOCKS'(1) << block, 0
             ),
             1,
-            use_serial
+            use_serial,
+            report
         ));
       end
     end
@@ -142,9 +148,38 @@ function automatic void schedule_compack(int c, int tid);
   ));
 endfunction
 
+// Owner's InvAck or WbData of a region victim block whose BackInv has not left, holding that
+// report back until the acknowledgement has been screened
+function automatic void inject_early();
+  int waiting[$];
+  report_item_t item;
+  tracker_t t;
+  int block;
+  int key;
+  bzd_ack_t a;
+  foreach (report_queue[i]) begin
+    t = model.trk[report_queue[i].tid];
+    if (t.active && t.data.kind == TRK_EVICT_REGION && t.gen == report_queue[i].gen &&
+        $onehot(report_queue[i].mask))
+      waiting.push_back(i);
+  end
+  if (waiting.size() == 0) return;
+  item = report_queue[waiting[$urandom_range(waiting.size()-1)]];
+  t = model.trk[item.tid];
+  block = $clog2(item.mask);
+  key = int'(item.tid) * GROUP_BLOCKS + block;
+  if (hostile_hold.exists(key) && !ack_done.exists(hostile_hold[key])) return;
+  if ($urandom_range(1))
+    a = make_ack(OP_INVACK, t.data.requester, item.tid, t.gen, t.data.addr, item.mask, 0);
+  else
+    a = make_ack(OP_WBDATA, t.data.requester, item.tid, t.gen,
+                 bzd_group_base(t.data.addr) | BADDR_W'(block), '0, 0);
+  hostile_hold[key] = push_ack(cycle, a, 0, -1);
+endfunction
+
 // Hostile acknowledgements, each certain to be rejected
 function automatic void inject_hostile();
-  int choice = $urandom_range(5);
+  int choice = $urandom_range(6);
   int tid = $urandom_range(NUM_TRACKERS - 1);
   bzd_ack_t a;
   tracker_t t = model.trk[tid];
@@ -155,6 +190,10 @@ function automatic void inject_hostile();
     t = model.trk[sent.ack.tracker];
     if (t.active && t.gen == sent.ack.gen && t.serial != sent.use_serial) return;
     void'(push_ack(cycle, sent.ack, 0, -1));
+    return;
+  end
+  if (choice == 6) begin
+    inject_early();
     return;
   end
   if (!t.active) return;
@@ -481,6 +520,7 @@ task automatic hostile_driver();
   forever begin
     @(negedge clk);
     if (rst_n && random_running && $urandom_range(999) < 10 * hostile_percent) inject_hostile();
+    if (rst_n && random_running && $urandom_range(999) < 5 * hostile_percent) inject_early();
   end
 endtask
 
@@ -562,6 +602,8 @@ task automatic run_random();
       model.stat_stale_gen);
   $display("random: %0d ReadSend and %0d GrantM follow-ups, %0d CompAcks ahead of the count",
            model.stat_follow_llc, model.stat_follow_rsp, model.stat_compack_first);
+  $display("random: %0d BackInv reports, %0d region victim acknowledgements ahead of theirs",
+           model.stat_sent_reports, model.stat_early_rejected);
   $display(
       "random: %0d parks (%0d ready at once), %0d re-parks, %0d issues, %0d cycles with the queue full",
       model.stat_parks, model.stat_parks_ready, model.stat_reparks, model.stat_issues,
@@ -595,6 +637,8 @@ task automatic run_random();
   directed_check(model.stat_follow_llc > 0 && model.stat_follow_rsp > 0,
                  "a follow-up port never used");
   directed_check(model.stat_compack_first > 0, "no CompAck ahead of the acknowledgements");
+  directed_check(model.stat_early_rejected > 0,
+                 "no region victim acknowledgement arrived ahead of its BackInv report");
   directed_check(model.stat_blk_hits > 0 && model.stat_reg_hits > 0 && model.stat_rq_hits > 0,
                  "a search result kind never hit");
 endtask
