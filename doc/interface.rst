@@ -277,6 +277,17 @@ of the transaction. The generation of a tracker increases by one (modulo 256)
 at every allocation. Data carries the tracker and generation of its ReadSend or
 forward, and the requester's CompAck echoes tracker, generation and address.
 
+One tracker id can be allocated again two cycles after its previous allocation
+at the earliest. A CompAck can be screened in the cycle after the decision, the
+tracker retires in that cycle, and the decision of the next cycle can take its
+id. A generation can therefore recur 512 cycles after its previous use began.
+Screening tells the uses of a tracker apart only if every acknowledgement
+(InvAck, FwdAck, FwdData, WbData and CompAck) is screened no later than 511
+cycles after the snoop or grant that it answers left the slice. The mesh and
+the cores must return acknowledgements within this bound. The slice screens an
+acknowledgement in the cycle after response in takes its last flit, or later
+while earlier messages wait ahead of it.
+
 Snoops and acknowledgements
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -284,6 +295,13 @@ Every snoop is answered by exactly one acknowledgement from its target, which
 echoes tracker, generation, address and mask and comes after any data that the
 snoop causes. The acknowledgement of Inv and BackInv is InvAck, that of FwdGetS
 and FwdGetM is FwdAck.
+
+A region victim checks block by block that the owner answers a BackInv that
+has left the slice. The owner's InvAck or WbData for a block is accepted only
+when response in takes its last flit in a cycle after the one in which that
+block's BackInv was valid on snoop out. One that comes earlier cannot answer the
+BackInv, so it is rejected as not expected (type 6), and the tracker still
+awaits the answer.
 
 A request tracker awaits one acknowledgement per snoop it sent and the
 requester's CompAck. The CompAck may arrive before, between or after the
@@ -395,7 +413,8 @@ follows.
   transaction sends comes after the write. The LLC bank executes commands for
   one block in order.
 * A tracker id can be reused as soon as it retires. Acknowledgements of an
-  earlier use are told apart by the generation and rejected.
+  earlier use are told apart by the generation and rejected, provided they
+  keep to the delay bound under "Tracker id and generation".
 
 Rejected and stale messages
 ---------------------------
@@ -422,8 +441,9 @@ Mode write while busy             APB         PSLVERR                           
 An acknowledgement (InvAck, FwdAck, CompAck) or data message (FwdData, WbData)
 is accepted only when its tracker is active, its generation and address match,
 and its source is awaited: a snooped core that has not yet answered, the
-recorded owner for a region victim with the block's bit still pending, or the
-requester for a CompAck not yet received. WbData is accepted only by an
+recorded owner for a region victim with the block's bit still pending and its
+BackInv sent (see "Snoops and acknowledgements"), or the requester for a
+CompAck not yet received. WbData is accepted only by an
 eviction or recovery tracker, never by a request tracker. InvAck is accepted
 only for an Inv or BackInv and must echo its mask, and FwdAck and FwdData only
 for a forward. Anything else is rejected. An

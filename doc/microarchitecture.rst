@@ -45,11 +45,12 @@ bzd_lookup    home_id, ctl (bzd_ctl_if.user), req (bzd_req_if.lookup),
               egr (bzd_egress_if.lookup), ev (bzd_event_if.source)
 bzd_tracker   ctl (bzd_ctl_if.tracker), srch (bzd_search_if.tracker),
               ack (bzd_ack_if.tracker), fol (bzd_follow_if.tracker),
-              ev (bzd_event_if.source)
+              sent (bzd_sent_if.tracker), ev (bzd_event_if.source)
 bzd_protocol  parameters SNP_CREDITS, RSP_CREDITS; home_id, dec
               (bzd_decide_if.protocol), egr (bzd_egress_if.protocol),
-              fol (bzd_follow_if.protocol), pace (bzd_msg_if.sink),
-              err (bzd_msg_if.sink), buf_if (bzd_buf_if.protocol),
+              fol (bzd_follow_if.protocol), sent (bzd_sent_if.protocol),
+              pace (bzd_msg_if.sink), err (bzd_msg_if.sink),
+              buf_if (bzd_buf_if.protocol),
               snp_out_valid/head/tail/flit/credit, rsp_out_valid/head/tail/flit/
               credit, llc_req_valid/ready/op/addr/core/txn/grant/tracker/gen/data,
               llc_rsp_valid/ready/op/addr, ev (bzd_event_if.source)

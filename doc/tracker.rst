@@ -34,6 +34,7 @@ txn, grant          8, 2    Requester's transaction id and the grant of the foll
 follow              2       Follow-up: none, ReadSend, GrantM or forward
 pending_cores       128     Cores that still owe an acknowledgement
 pending_blocks      16      Region victim blocks still owed, by block index in the group
+sent_blocks         16      Blocks whose BackInv has left on snoop out, kept by the screen
 count               8       Acknowledgements still owed
 compack_due         1       CompAck expected and not yet received
 data_sent           1       ``data_sent`` of the accepted FwdAck
@@ -97,13 +98,13 @@ InvAck      block victim          pending core, address equal, mask zero or the 
 InvAck      recovery              pending core, address equal, mask equal to the region's blocks
                                   (region lock) or the block's own bit
 InvAck      region victim         source is the owner, address equal to the region's first block,
-                                  one-hot mask whose block is still pending
+                                  one-hot mask whose block is still pending and sent
 FwdAck      request with forward  pending core, address equal
 FwdData     request with forward  pending core, address equal
 WbData      block victim          pending core, address equal
 WbData      recovery              pending core, address in the locked block or region
 WbData      region victim         source is the owner, address in the region's 16-block group, and
-                                  that block still pending
+                                  that block still pending and sent
 CompAck     any                   CompAck due, source is the requester, address equal
 =========== ===================== ===================================================================
 
@@ -115,6 +116,29 @@ source and address, one cycle later.
 
 A WbData is never accepted for a request tracker, because no snoop of a request
 asks for a writeback and the data would reach the LLC.
+
+BackInv reports
+---------------
+
+A region victim accepts the owner's answer for a block only once that block's
+BackInv has left the slice. Otherwise an early InvAck would release a block
+that the owner may still hold dirty, and the next GetS would read stale data
+from the LLC. The pacer handing the BackInv to the snoop port is not enough,
+because the flit can still wait there for a credit.
+
+The protocol unit reports every BackInv flit that leaves on snoop out on
+``sent`` (tracker id, generation and mask of the header), registered, so the
+report arrives in the cycle after the flit. A report that names an active
+tracker with its own generation sets its mask bits in that tracker's
+``sent_blocks``, which allocation clears. The screen compares against the
+bits set up to the previous cycle. An acknowledgement that response in takes
+in the cycle after the flit, which is the earliest a core can answer, reaches
+the screen in the cycle after the report and is therefore judged against it.
+Reports for other kinds of tracker set bits that are never read.
+
+The screen ANDs each tracker's ``pending_blocks`` and ``sent_blocks`` before
+the tracker multiplexer, so the path from the response-in event queue through
+screening to the free count gains no gate.
 
 Follow-ups
 ----------
@@ -196,6 +220,8 @@ Checkers
   per accepted acknowledgement and, once zero, stays zero until retirement.
 * A tracker retires only when finished, and a follow-up is owed only at count
   zero.
+* A region victim clears a pending block, and accepts WbData for a block, only
+  after a BackInv report for that block of its own use.
 * Follow-up messages hold until ``ready`` and name an active tracker and its
   generation.
 * Retry entries are never lost (free count plus used entries equals 32), their
