@@ -26,6 +26,7 @@ rtl/lib/bzd_secded_fix.sv
 rtl/lib/bzd_secded_syn.sv
 rtl/ingress/bzd_ingress.sv
 rtl/ingress/bzd_ingress_bufs.sv
+rtl/ingress/bzd_ingress_framer.sv
 rtl/ingress/bzd_ingress_req.sv
 rtl/ingress/bzd_ingress_rsp.sv
 rtl/dirarray/bzd_dirarray.sv

@@ -38,12 +38,6 @@ module bzd_ingress_req
   localparam int unsigned QUEUE_DEPTH = 2;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
-  typedef enum logic [1:0] {
-    RX_IDLE,
-    RX_GATHER,
-    RX_DROP
-  } rx_state_e;
-
   typedef struct packed {
     logic [CORE_W-1:0] src;
     logic [TXN_W-1:0] txn;
@@ -51,37 +45,18 @@ module bzd_ingress_req
     logic [ERR_CODE_W-1:0] code;
   } err_entry_t;
 
-  rx_state_e state_q;
-  rx_state_e next_state;
-  logic [DATA_FLITS-1:0] lane_q;
-  logic [BUF_W-1:0] buf_q;
-  logic home_bad_q;
-  logic [CORE_W-1:0] src_q;
-  logic [TXN_W-1:0] txn_q;
-  logic [BADDR_W-1:0] addr_q;
-
   // Requests use only some header fields and the home of the map
   /* verilator lint_off UNUSEDSIGNAL */
   bzd_hdr_t hdr;
   bzd_amap_t amap;
+  bzd_hdr_t msg_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [2:0] msg_class;
-  logic range_bad;
-  logic is_putm;
-  logic length_bad;
   logic home_bad;
-  logic gathering;
-  logic starts;
-  logic continues;
-  logic skips;
-  logic last_lane;
-  logic room;
-  logic open;
-  logic start_ok;
-  logic accept;
-  logic abort;
+  logic deliver;
+  logic deliver_data;
+  logic reject;
+  logic [3:0] reject_type;
 
-  logic req_push;
   logic req_push_ready;
   bzd_req_t req_entry;
   logic err_push;
@@ -90,172 +65,58 @@ module bzd_ingress_req
   err_entry_t err_entry;
   err_entry_t err_head;
   bzd_msg_t err_msg;
-  logic log_push;
-  logic [3:0] log_type;
-  logic [NODE_W-1:0] msg_src;
-  logic [TXN_W-1:0] msg_txn;
-  logic [BADDR_W-1:0] msg_addr;
   // Only the queue flags are needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic [QUEUE_COUNT_W-1:0] req_count;
   logic [QUEUE_COUNT_W-1:0] err_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Decode the flit as a header
+  // Check the home of the header
   assign hdr = bzd_hdr_t'(req_in_flit);
   assign amap = bzd_map(hdr.addr, ctl.rlog, ctl.hash);
-  assign msg_class = bzd_class(hdr.opcode);
-  assign range_bad = hdr.src >= NODE_W'(NUM_CORES);
-  assign is_putm = hdr.opcode == OP_PUTM;
   assign home_bad = amap.home != home_id;
 
-  // A PutM must not end at its header and a one-flit request must
-  assign length_bad = !req_in_head || (is_putm == req_in_tail);
-
-  // Classify the flit against the framing state
-  assign gathering = state_q == RX_GATHER;
-  assign starts = !gathering && (req_in_head || state_q == RX_IDLE);
-  assign continues = gathering && !req_in_head;
-  assign skips = state_q == RX_DROP && !req_in_head;
-  assign last_lane = lane_q[DATA_FLITS-1];
-
-  // Accept when every output of the flit has room
-  assign room = req_push_ready && err_push_ready && (!log_valid || log_taken);
-  assign open = rst_n && !ctl.init_busy;
-  assign start_ok = !ctl.req_stop && (!(req_in_head && is_putm) || buf_avail);
-  assign req_in_ready = open && room && (continues || skips || (starts && start_ok));
-  assign accept = req_in_valid && req_in_ready;
-
-  // A head inside a PutM ends it as malformed and waits one cycle
-  assign abort = open && room && gathering && req_in_valid && req_in_head;
-
-  // Choose the fields that an error or log record reports
-  assign msg_src = starts ? hdr.src : NODE_W'(src_q);
-  assign msg_txn = starts ? hdr.txn : txn_q;
-  assign msg_addr = starts ? hdr.addr : addr_q;
-
-  // Decide the outcome of the flit
-  always_comb begin
-    next_state = state_q;
-    req_push = 1'b0;
-    err_push = 1'b0;
-    err_code = ERRC_NONE;
-    log_push = 1'b0;
-    log_type = ELOG_NONE;
-    buf_alloc = 1'b0;
-    buf_write = 1'b0;
-    buf_release = 1'b0;
-
-    if (abort) begin
-      err_push = 1'b1;
-      err_code = ERRC_MALFORMED;
-      log_push = 1'b1;
-      log_type = ELOG_MALFORMED;
-      buf_release = 1'b1;
-      next_state = RX_IDLE;
-    end else if (accept && starts) begin
-      next_state = req_in_tail ? RX_IDLE : RX_DROP;
-      if (range_bad) begin
-        log_push = 1'b1;
-        log_type = ELOG_RANGE;
-      end else if (msg_class == CLASS_RESERVED) begin
-        err_push = 1'b1;
-        err_code = ERRC_RESERVED;
-        log_push = 1'b1;
-        log_type = ELOG_RESERVED;
-      end else if (msg_class != CLASS_REQUEST) begin
-        err_push = 1'b1;
-        err_code = ERRC_CLASS;
-        log_push = 1'b1;
-        log_type = ELOG_CLASS;
-      end else if (length_bad) begin
-        err_push = 1'b1;
-        err_code = ERRC_MALFORMED;
-        log_push = 1'b1;
-        log_type = ELOG_MALFORMED;
-      end else if (is_putm) begin
-        buf_alloc  = 1'b1;
-        next_state = RX_GATHER;
-      end else if (home_bad) begin
-        err_push = 1'b1;
-        err_code = ERRC_HOME;
-        log_push = 1'b1;
-        log_type = ELOG_HOME;
-      end else begin
-        req_push = 1'b1;
-      end
-    end else if (accept && continues) begin
-      if (last_lane != req_in_tail) begin
-        err_push = 1'b1;
-        err_code = ERRC_MALFORMED;
-        log_push = 1'b1;
-        log_type = ELOG_MALFORMED;
-        buf_release = 1'b1;
-        next_state = req_in_tail ? RX_IDLE : RX_DROP;
-      end else begin
-        buf_write = 1'b1;
-        if (last_lane) begin
-          next_state = RX_IDLE;
-          if (home_bad_q) begin
-            err_push = 1'b1;
-            err_code = ERRC_HOME;
-            log_push = 1'b1;
-            log_type = ELOG_HOME;
-            buf_release = 1'b1;
-          end else begin
-            req_push = 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // Framing state
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state_q <= RX_DROP;
-      lane_q <= '0;
-      buf_q <= '0;
-      home_bad_q <= 1'b0;
-    end else begin
-      state_q <= next_state;
-      if (buf_alloc) begin
-        lane_q <= DATA_FLITS'(1);
-        buf_q <= buf_free_id;
-        home_bad_q <= home_bad;
-      end else if (buf_write) begin
-        lane_q <= lane_q << 1;
-      end
-    end
-  end
-
-  // Keep the PutM header
-  always_ff @(posedge clk) begin
-    if (buf_alloc) begin
-      src_q  <= CORE_W'(hdr.src);
-      txn_q  <= hdr.txn;
-      addr_q <= hdr.addr;
-    end
-  end
-
-  // Gather PutM data
-  assign buf_write_id   = buf_q;
-  assign buf_write_lane = lane_q;
-  assign buf_write_data = req_in_flit;
-  assign buf_release_id = buf_q;
+  bzd_ingress_framer #(
+      .MSG_CLASS(CLASS_REQUEST)
+  ) u_framer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(!ctl.init_busy),
+      .start_hold(ctl.req_stop),
+      .out_ready(req_push_ready && err_push_ready),
+      .in_valid(req_in_valid),
+      .in_ready(req_in_ready),
+      .in_head(req_in_head),
+      .in_tail(req_in_tail),
+      .in_flit(req_in_flit),
+      .home_bad(home_bad),
+      .deliver(deliver),
+      .deliver_data(deliver_data),
+      .msg_hdr(msg_hdr),
+      .reject(reject),
+      .reject_type(reject_type),
+      .log_valid(log_valid),
+      .log_record(log_record),
+      .log_taken(log_taken),
+      .buf_avail(buf_avail),
+      .buf_free_id(buf_free_id),
+      .buf_alloc(buf_alloc),
+      .buf_write(buf_write),
+      .buf_write_id(buf_write_id),
+      .buf_write_lane(buf_write_lane),
+      .buf_write_data(buf_write_data),
+      .buf_release(buf_release),
+      .buf_release_id(buf_release_id)
+  );
 
   // Queue decoded requests toward the pipeline
   always_comb begin
     req_entry = '0;
-    req_entry.src = CORE_W'(msg_src);
-    req_entry.txn = msg_txn;
-    req_entry.addr = msg_addr;
-    if (gathering) begin
-      req_entry.opcode = OP_PUTM;
-      req_entry.buf_id = buf_q;
-    end else begin
-      req_entry.opcode = hdr.opcode;
-    end
+    req_entry.opcode = msg_hdr.opcode;
+    req_entry.src = CORE_W'(msg_hdr.src);
+    req_entry.txn = msg_hdr.txn;
+    req_entry.addr = msg_hdr.addr;
+    if (deliver_data) req_entry.buf_id = buf_write_id;
   end
 
   bzd_fifo #(
@@ -264,7 +125,7 @@ module bzd_ingress_req
   ) u_req_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(req_push),
+      .push_valid(deliver),
       .push_ready(req_push_ready),
       .push_data(req_entry),
       .pop_valid(req.valid),
@@ -273,8 +134,23 @@ module bzd_ingress_req
       .count(req_count)
   );
 
-  // Queue Error messages toward response out
-  assign err_entry = '{src: CORE_W'(msg_src), txn: msg_txn, addr: msg_addr, code: err_code};
+  // Answer every rejection but an out-of-range requester with an Error
+  always_comb begin
+    case (reject_type)
+      ELOG_RESERVED: err_code = ERRC_RESERVED;
+      ELOG_CLASS: err_code = ERRC_CLASS;
+      ELOG_HOME: err_code = ERRC_HOME;
+      default: err_code = ERRC_MALFORMED;
+    endcase
+  end
+
+  assign err_push = reject && (reject_type != ELOG_RANGE);
+  assign err_entry = '{
+          src: CORE_W'(msg_hdr.src),
+          txn: msg_hdr.txn,
+          addr: msg_hdr.addr,
+          code: err_code
+      };
 
   bzd_fifo #(
       .WIDTH($bits(err_entry_t)),
@@ -301,22 +177,5 @@ module bzd_ingress_req
   end
 
   assign err.msg = err_msg;
-
-  // Hold the log record until the merge takes it
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      log_valid <= 1'b0;
-    end else if (log_push) begin
-      log_valid <= 1'b1;
-    end else if (log_taken) begin
-      log_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (log_push) begin
-      log_record <= '{etype: log_type, source: msg_src, addr: msg_addr};
-    end
-  end
 
 endmodule
