@@ -416,9 +416,9 @@ module tb_bzd_tracker;
         sent.mask = item.mask;
       end else begin
         sent.valid = 1'b0;
-        sent.tid = TRK_W'($urandom());
-        sent.gen = GEN_W'($urandom());
-        sent.mask = GROUP_BLOCKS'($urandom());
+        sent.tid = TRK_W'(cycle * 37);
+        sent.gen = GEN_W'(cycle * 11);
+        sent.mask = GROUP_BLOCKS'(cycle * 40503);
       end
     end
   end

@@ -520,7 +520,8 @@ task automatic hostile_driver();
   forever begin
     @(negedge clk);
     if (rst_n && random_running && $urandom_range(999) < 10 * hostile_percent) inject_hostile();
-    if (rst_n && random_running && $urandom_range(999) < 5 * hostile_percent) inject_early();
+    if (rst_n && random_running && hostile_percent > 0 && $urandom_range(999) < 5 * hostile_percent)
+      inject_early();
   end
 endtask
 
