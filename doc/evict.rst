@@ -81,6 +81,10 @@ register (0 acts as 1). Several victims share the pacer, and each keeps its own
 interval. A stall at the port delays a victim's next BackInv but never brings
 two closer than N cycles. Reset clears every entry.
 
+The owner's answer for a block counts only once that block's BackInv has left
+on snoop out. The snoop port reports each BackInv to the trackers, which keep
+a mask of sent blocks per region victim (see the tracker document).
+
 Checker
 -------
 
