@@ -4,8 +4,9 @@ Directory array
 The directory array (``bzd_dirarray``) holds the 16,384 entries of the slice
 in 16 ways of 1,024 sets. A lookup reads one set in all 16 ways at S1 and gets
 the corrected, patched entries and the per-way compare results at S3. The
-decision that follows writes its new entries at S5 into a per-bank write
-buffer, which drains into the macros when the bank is not being read. The
+decision that follows writes its new entries at S5 into a write buffer shared
+by the four banks, which drains into the macros of a bank whenever S1 is not
+reading it. The
 array also holds the pseudo-LRU state, counts the ECC errors that lookups see,
 and initializes itself after reset.
 
@@ -15,7 +16,7 @@ Port                    Use
 ``clk``, ``rst_n``      clock and synchronous active-low reset
 ``ctl``                 ``bzd_ctl_if.array``: ``init_busy`` out
 ``arr``                 ``bzd_array_if.array``: read, S3 result, write
-                        record, pseudo-LRU update, free write slots
+                        record, pseudo-LRU update, free write records
 ``ev``                  ``bzd_event_if.source``: ECC counts and log records
 ======================= ===================================================
 
@@ -79,9 +80,17 @@ uncorrectable, in which case copy B is used.
 ================ ===========================================================
 ``ECC_UE_KEY``   both key copies uncorrectable
 ``ECC_UE_BODY``  body uncorrectable and the key says the entry is valid
-``ECC_CORR``     any other nonzero syndrome in any of the three codewords
-``ECC_OK``       no error, or the way was replaced by a buffered write
+``ECC_CORR``     any other nonzero syndrome in any of the three codewords,
+                 in the lowest such way of the set
+``ECC_OK``       no error, the way was replaced by a buffered write, or a
+                 corrected way above the lowest
 ================ ===========================================================
+
+Only one corrected way per lookup is reported as ``ECC_CORR``, because the
+lookup writes back every way so marked and a write record has room for only
+one corrected way beside the ways that the decision changes. A corrected way
+reported as ``ECC_OK`` still carries its corrected entry, and a later lookup of
+the set writes it back.
 
 A lost body in an invalid entry holds nothing, so it counts as corrected, and
 the write-back clears it. For ``ECC_UE_BODY`` the key of ``s3_entry`` is
@@ -107,44 +116,64 @@ through its own write record.
 Write buffer
 ------------
 
-Each bank has a buffer of ``WB_DEPTH`` (8) records. A record is a row, a way
-mask and one full entry per way. A write record on ``arr.wr_*`` is captured at
-the end of its S5 cycle into the buffer of its set's bank. A record with an
-empty way mask is ignored. When the bank already holds a record for that row,
-the new ways are merged into it and replace the older ones, so a stream of
-updates to one set takes a single slot. Otherwise the record takes a new
-slot. A bank therefore holds at most one record per row.
+The write buffer holds ``WB_DEPTH`` (10) write records for all four banks. A
+record names a bank and a row and has ``WB_LANES`` (4) lanes, each holding one
+way number and the full entry for that way. A write record on ``arr.wr_*`` is
+captured at the end of its S5 cycle into the lowest free slot, with its ways
+packed into lanes from the lowest way up. A record with an empty way mask is
+ignored. A decision changes at most three ways (the hit way, the new or
+extended way and the fold target), and at most one corrected way is added for
+write-back, so four lanes are enough.
 
-Records drain oldest first, one per cycle per bank, and write only the ways in
-their mask. Each drain encodes the key once, stores it in both copies, and
-encodes the body. A bank never drains in a cycle in which S1 reads it, so a
-read always wins. If a record takes a merge in the cycle in which it drains,
-its older ways are written and the record stays in the buffer with its merged
-ways, to be written again later.
+When a captured way is already buffered for the same set, the older lane is
+dropped in the same cycle, so the new record holds the only copy. A set and
+way are therefore held by at most one lane, and a stream of updates to one
+entry keeps a single record in the buffer. A slot whose lanes have all been
+dropped or drained is free.
 
-``arr.wb_free[b]`` is the number of free slots in bank ``b`` at the start of
-the cycle. A slot freed by a drain shows in the next cycle. You must never
-offer a write record to a bank with no free slot, and the issue hold of the
-lookup pipeline guarantees this.
+Each bank drains its oldest record in every cycle in which S1 does not read
+that bank, so up to four records drain in one cycle. A drain writes every live
+lane of the record into the macro of its way in that bank. Each drain encodes
+the key once, stores it in both copies, and encodes the body. The oldest
+record of each bank is chosen one cycle ahead and registered, because the read
+that blocks a drain is known only late in the cycle.
+
+``arr.wb_free[b]`` is the number of further write records that the buffer can
+accept, which is its number of free slots at the start of the cycle. Every bank
+reports the same count, because the slots are shared. A slot freed by a drain
+shows in the next cycle. You must never offer a write record when the count is
+zero, and the issue hold of the lookup pipeline guarantees this, because it
+reserves one slot for every lookup in flight and one for the lookup it issues.
+
+The depth follows from that hold. At one lookup per cycle the hold needs five
+free slots, and every record stays for at least one cycle after its capture,
+longer when S1 reads its bank or an older record of its bank drains first. Ten
+slots leave room for five such records, so traffic spread over the banks is
+rarely held. A stream whose sets all fall in one bank can drain only in the
+cycles between its reads, so it runs at half a lookup per cycle whatever the
+depth, and it needs three free slots at each issue.
+
+Note that the buffer never fills. The capture that would take its last slot
+needs a cycle in which the bank of every buffered record is read, so that
+nothing drains, and S1 issues a read only while at least two slots are free.
 
 Patch
 -----
 
 At S3 each way is replaced by the youngest buffered write to it that the
-macro read in S1 did not see. Every record captured up to the end of the
-lookup's S2 cycle is included. Records captured later reach the lookup
-through its own decision bypass. The sources, youngest first, are:
+macro read in S1 did not see. In the lookup's S2 cycle the buffer matches the
+set against every live lane as it will stand after that cycle's capture, and
+registers one select per lane, so S3 only selects. Every record captured up to
+the end of the S2 cycle is included. Records captured later reach the lookup
+through its own decision bypass.
 
-1. the bank's buffered record for the set, as it stands in the S3 cycle;
-2. the record of the set that the bank drained in the lookup's S2 cycle.
-
-A record drained in an earlier cycle is already in the macro word that S1
-read, and no record can drain in the S1 cycle because the read blocks the
-bank. The history therefore holds one record, the one that drained in S2.
-
-To keep S3 short, the buffer matches the S2 row against the slots as they
-will stand after that cycle's capture and drain, and registers one select per
-slot and way. Replaced ways report ``ECC_OK``.
+A lane that drains in the lookup's S2 cycle is still selected, because the
+macro took it after the S1 read. Its slot counts as free only from the next
+cycle, so no capture can overwrite the lane before the lookup reads it at S3.
+This is the drain history, and it takes no slot of its own. A record drained
+in an earlier cycle is already in the macro word that S1 read, and no record of
+the bank can drain in the S1 cycle because the read blocks it. Replaced ways
+report ``ECC_OK``.
 
 Pseudo-LRU state
 ----------------
@@ -179,10 +208,10 @@ one log record, with type ``ELOG_UE_KEY`` if any way lost its key, else
 record carries source 0xFF and address 0, because the array holds no home id
 from which to rebuild the block address.
 
-Note that a corrected word stays in the macro until the decision's write-back
-is captured, two cycles after the lookup's S3. A lookup of the same set that
-issues in either of the next two cycles sees the error again and counts it
-again.
+Note that a corrected word stays in the macro until its write-back is
+captured, two cycles after the S3 of the lookup that reports it, and later
+when a lower way of the set was corrected too. Every lookup of the set that
+issues before then sees the error again and counts it again.
 
 Error injection
 ---------------
@@ -201,19 +230,23 @@ The pseudo-LRU bits of set ``s`` are bits ``15 * s[1:0]`` to
 ``u_dirarray.u_plru.gen_rf[s[9]].u_rf.gen_macro.gen_row[0].gen_column[0].u_macro``.
 They carry no ECC.
 
-Flip bits only while the bank's write buffer is empty (``arr.wb_free`` equal
-to 8), since a buffered record for the way would overwrite the flip and its
-patch would hide it.
+Flip bits only while the write buffer is empty (``arr.wb_free`` equal to
+``WB_DEPTH``, 10), since a buffered record for the way would overwrite the flip
+and its patch would hide it.
 
 Assertions
 ----------
 
 ``bzd_dirarray_chk`` and ``bzd_dirarray_wbuf_chk`` are bound to the array and
-to each bank buffer. They check that no write record meets a full bank
-buffer, that occupancy stays within the depth and matches the live slots, that
-a bank holds one record per row, that no macro is read and written in one
-cycle and no bank drains while S1 reads it, that the walk lasts 256 cycles and
-nothing is offered during it, that every record captured in a lookup's S1 or
-S2 cycle or drained in its S2 cycle replaces its ways at S3, that the
-registered patch selects match the buffer at S3, that replaced ways report
-``ECC_OK``, and that lost ways never match.
+to its write buffer. They check that every capture finds a free slot and fits
+the lanes of one record, that the free count matches the live slots, that a set
+and way are held by at most one lane, that each bank drains its oldest record,
+that no macro is read and written in one cycle and no bank drains while S1
+reads it, that the walk lasts 256 cycles and nothing is offered during it, and
+that at most one way per lookup is reported as ``ECC_CORR``. For the patch,
+the array checker keeps its own copy of the youngest entry written to every
+way of every set. At S3 every way that reads without error, or with a
+corrected error in a valid entry, must equal that copy as it stood at the end
+of the lookup's S2 cycle. It also checks that every record captured in a
+lookup's S1 or S2 cycle or drained in its S2 cycle replaces its ways, that
+replaced ways report ``ECC_OK``, and that lost ways never match.

@@ -49,7 +49,7 @@ or when any of these is true:
 
 * fewer than ``2(n+1)`` free snoop slots in the egress decision queue,
 * fewer than ``n+1`` free response or LLC slots,
-* fewer than ``n+1`` free write-buffer slots in any bank.
+* fewer than ``n+1`` free write records in the array's write buffer.
 
 A new request also needs more free retry entries than there are new requests
 in S2 to S5, and it waits while the tracker unit asserts ``rq_hold_new``. A

@@ -33,21 +33,15 @@ module bzd_dirarray
   logic                          wr_go;
   logic          [   BANK_W-1:0] wr_bank;
 
-  // Write buffers
+  // Write buffer
+  logic          [ WB_CNT_W-1:0] free_records;
   logic          [NUM_BANKS-1:0] drain_valid;
   logic          [    ROW_W-1:0] drain_row           [NUM_BANKS];
   logic          [ NUM_WAYS-1:0] drain_mask          [NUM_BANKS];
   bzd_entry_t                    drain_entry         [NUM_BANKS] [ NUM_WAYS];
-  logic          [ NUM_WAYS-1:0] probe_hit           [NUM_BANKS];
-  bzd_entry_t                    probe_entry         [NUM_BANKS] [ NUM_WAYS];
   logic          [NUM_BANKS-1:0] way_wr_en           [ NUM_WAYS];
   logic          [    ROW_W-1:0] way_wr_row          [NUM_BANKS];
   bzd_entry_t                    way_wr_entry        [ NUM_WAYS] [NUM_BANKS];
-
-  // Drain history of the set read in S2
-  logic                          drain_in_s2;
-  logic          [ NUM_WAYS-1:0] hist_hit;
-  bzd_entry_t                    hist_entry          [ NUM_WAYS];
 
   // Lookup stages
   logic                          s2_valid;
@@ -67,8 +61,6 @@ module bzd_dirarray
   bzd_way_read_t                 s3_read             [ NUM_WAYS];
   bzd_entry_t                    fixed_entry         [ NUM_WAYS];
   logic          [          1:0] fixed_ecc           [ NUM_WAYS];
-  logic          [ NUM_WAYS-1:0] buf_hit;
-  bzd_entry_t                    buf_entry           [ NUM_WAYS];
   logic          [ NUM_WAYS-1:0] patch_hit;
   bzd_entry_t                    patch_entry         [ NUM_WAYS];
   bzd_entry_t                    s3_entry            [ NUM_WAYS];
@@ -76,6 +68,7 @@ module bzd_dirarray
   logic          [ NUM_WAYS-1:0] way_corrected;
   logic          [ NUM_WAYS-1:0] way_ue_body;
   logic          [ NUM_WAYS-1:0] way_ue_key;
+  logic          [          1:0] report_ecc          [ NUM_WAYS];
 
   // Error events
   logic                          event_corrected;
@@ -99,31 +92,31 @@ module bzd_dirarray
   assign wr_go = arr.wr_valid && (arr.wr_mask != '0);
   assign wr_bank = bzd_bank(arr.wr_set);
 
+  // One buffer for all banks, drained per bank
+  bzd_dirarray_wbuf u_wbuf (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_valid    (wr_go),
+      .wr_bank     (wr_bank),
+      .wr_row      (bzd_row(arr.wr_set)),
+      .wr_mask     (arr.wr_mask),
+      .wr_entry    (arr.wr_entry),
+      .drain_allow (~read_bank & {NUM_BANKS{!walk_active}}),
+      .drain_valid (drain_valid),
+      .drain_row   (drain_row),
+      .drain_mask  (drain_mask),
+      .drain_entry (drain_entry),
+      .probe_valid (s2_valid),
+      .probe_bank  (s2_bank),
+      .probe_row   (s2_row),
+      .patch_hit   (patch_hit),
+      .patch_entry (patch_entry),
+      .free_records(free_records)
+  );
+
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank
-    logic [WB_CNT_W-1:0] free_slots;
-
-    assign read_bank[bank] = rd_go && (rd_bank == BANK_W'(bank));
-
-    bzd_dirarray_wbuf u_wbuf (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .wr_valid   (wr_go && (wr_bank == BANK_W'(bank))),
-        .wr_row     (bzd_row(arr.wr_set)),
-        .wr_mask    (arr.wr_mask),
-        .wr_entry   (arr.wr_entry),
-        .drain_allow(!read_bank[bank] && !walk_active),
-        .drain_valid(drain_valid[bank]),
-        .drain_row  (drain_row[bank]),
-        .drain_mask (drain_mask[bank]),
-        .drain_entry(drain_entry[bank]),
-        .probe_valid(s2_valid && (s2_bank == BANK_W'(bank))),
-        .probe_row  (s2_row),
-        .probe_hit  (probe_hit[bank]),
-        .probe_entry(probe_entry[bank]),
-        .free_slots (free_slots)
-    );
-
-    assign arr.wb_free[bank] = free_slots;
+    assign read_bank[bank]   = rd_go && (rd_bank == BANK_W'(bank));
+    assign arr.wb_free[bank] = free_records;
 
     // Write invalid entries during the walk, else drain
     assign way_wr_row[bank]  = walk_active ? walk_row : drain_row[bank];
@@ -156,36 +149,6 @@ module bzd_dirarray
     s3_rbi        <= s2_rbi;
     s3_upper_mask <= '1 << s2_rlog;
     s3_requester  <= s2_requester;
-  end
-
-  // Keep a record of the looked-up set that drains in S2, since the macro
-  // read in S1 missed it and it has left the buffer by S3
-  assign drain_in_s2 = s2_valid && drain_valid[s2_bank] && (drain_row[s2_bank] == s2_row);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      hist_hit <= '0;
-    end else begin
-      hist_hit <= drain_in_s2 ? drain_mask[s2_bank] : '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (drain_in_s2) hist_entry <= drain_entry[s2_bank];
-  end
-
-  // Pick the youngest write per way, the buffer ahead of the history
-  always_comb begin
-    for (int way = 0; way < NUM_WAYS; way++) begin
-      buf_hit[way]   = 1'b0;
-      buf_entry[way] = '0;
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        buf_hit[way]   = buf_hit[way] | probe_hit[bank][way];
-        buf_entry[way] = buf_entry[way] | probe_entry[bank][way];
-      end
-      patch_hit[way]   = buf_hit[way] || hist_hit[way];
-      patch_entry[way] = buf_hit[way] ? buf_entry[way] : hist_entry[way];
-    end
   end
 
   for (genvar way = 0; way < NUM_WAYS; way++) begin : gen_way
@@ -228,9 +191,21 @@ module bzd_dirarray
     assign way_ue_key[way]    = (s3_ecc[way] == ECC_UE_KEY);
   end
 
+  // Offer one corrected way per lookup for write-back, so that a decision
+  // writes at most WB_LANES ways. The other corrected ways are returned
+  // corrected as ECC_OK and are written back by later lookups of the set.
+  always_comb begin
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      logic [NUM_WAYS-1:0] lower;
+      lower = (NUM_WAYS'(1) << way) - 1'b1;
+      report_ecc[way] = s3_ecc[way];
+      if (way_corrected[way] && (way_corrected & lower) != '0) report_ecc[way] = ECC_OK;
+    end
+  end
+
   assign arr.s3_valid = s3_valid;
   assign arr.s3_entry = s3_entry;
-  assign arr.s3_ecc   = s3_ecc;
+  assign arr.s3_ecc   = report_ecc;
 
   // Pseudo-LRU bits, read at S1 and written at S5
   bzd_dirarray_plru u_plru (

@@ -2,49 +2,56 @@
 
 module bzd_dirarray_chk
   import bzd_pkg::*;
+  import bzd_dirarray_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
+    input logic                       clk,
+    input logic                       rst_n,
     // Lookup side
-    input logic                 init_busy,
-    input logic                 rd_valid,
-    input logic [    SET_W-1:0] rd_set,
-    input logic                 wr_valid,
-    input logic [    SET_W-1:0] wr_set,
-    input logic [ NUM_WAYS-1:0] wr_mask,
-    input logic                 plru_wr_valid,
-    input logic [ WB_CNT_W-1:0] wb_free      [NUM_BANKS],
-    input logic                 s3_valid,
-    input logic [          1:0] s3_ecc       [ NUM_WAYS],
-    input logic [ NUM_WAYS-1:0] s3_blk_hit,
-    input logic [ NUM_WAYS-1:0] s3_reg_match,
-    input logic [ NUM_WAYS-1:0] s3_reg_bit,
-    input logic [ NUM_WAYS-1:0] s3_reg_own,
-    input logic [   PLRU_W-1:0] s3_plru,
-    input logic                 log_valid,
+    input logic                       init_busy,
+    input logic                       rd_valid,
+    input logic       [    SET_W-1:0] rd_set,
+    input logic                       wr_valid,
+    input logic       [    SET_W-1:0] wr_set,
+    input logic       [ NUM_WAYS-1:0] wr_mask,
+    input logic                       plru_wr_valid,
+    input logic       [ WB_CNT_W-1:0] wb_free      [NUM_BANKS],
+    input bzd_entry_t                 wr_entry     [ NUM_WAYS],
+    input logic                       s3_valid,
+    input bzd_entry_t                 s3_entry     [ NUM_WAYS],
+    input logic       [          1:0] s3_ecc       [ NUM_WAYS],
+    input logic       [ NUM_WAYS-1:0] s3_blk_hit,
+    input logic       [ NUM_WAYS-1:0] s3_reg_match,
+    input logic       [ NUM_WAYS-1:0] s3_reg_bit,
+    input logic       [ NUM_WAYS-1:0] s3_reg_own,
+    input logic       [   PLRU_W-1:0] s3_plru,
+    input logic                       log_valid,
     // Internal
-    input logic                 walk_active,
-    input logic [NUM_BANKS-1:0] read_bank,
-    input logic [NUM_BANKS-1:0] way_wr_en    [ NUM_WAYS],
-    input logic [NUM_BANKS-1:0] drain_valid,
-    input logic [    ROW_W-1:0] drain_row    [NUM_BANKS],
-    input logic [ NUM_WAYS-1:0] drain_mask   [NUM_BANKS],
-    input logic                 s2_valid,
-    input logic [   BANK_W-1:0] s2_bank,
-    input logic [    ROW_W-1:0] s2_row,
-    input logic [ NUM_WAYS-1:0] hist_hit,
-    input logic [ NUM_WAYS-1:0] patch_hit
+    input logic                       walk_active,
+    input logic       [NUM_BANKS-1:0] read_bank,
+    input logic       [NUM_BANKS-1:0] way_wr_en    [ NUM_WAYS],
+    input logic       [NUM_BANKS-1:0] drain_valid,
+    input logic       [    ROW_W-1:0] drain_row    [NUM_BANKS],
+    input logic       [ NUM_WAYS-1:0] drain_mask   [NUM_BANKS],
+    input logic                       s2_valid,
+    input logic       [   BANK_W-1:0] s2_bank,
+    input logic       [    ROW_W-1:0] s2_row,
+    input logic       [          1:0] found_ecc    [ NUM_WAYS],
+    input logic       [ NUM_WAYS-1:0] patch_hit
 );
 
-  logic                 wr_go;
-  logic [NUM_BANKS-1:0] macro_clash;
-  logic [ NUM_WAYS-1:0] way_usable;
-  logic [ NUM_WAYS-1:0] way_clean;
-  logic [NUM_BANKS-1:0] wb_over;
-  logic                 wr_in_s1;
-  logic                 wr_in_s2;
-  logic                 drain_in_s2;
-  logic [ NUM_WAYS-1:0] s2_drain_mask;
+  logic                       wr_go;
+  logic       [NUM_BANKS-1:0] macro_clash;
+  logic       [ NUM_WAYS-1:0] way_usable;
+  logic       [ NUM_WAYS-1:0] way_clean;
+  logic       [NUM_BANKS-1:0] wb_over;
+  logic                       wr_in_s1;
+  logic                       wr_in_s2;
+  logic                       drain_in_s2;
+  logic       [ NUM_WAYS-1:0] s2_drain_mask;
+  logic       [ NUM_WAYS-1:0] reported_corr;
+  logic       [    SET_W-1:0] s2_set;
+  bzd_entry_t                 written       [NUM_SETS] [NUM_WAYS];
+  bzd_entry_t                 expected      [NUM_WAYS];
 
   assign wr_go = wr_valid && wr_mask != '0;
 
@@ -64,6 +71,25 @@ module bzd_dirarray_chk
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       wb_over[bank] = wb_free[bank] > WB_CNT_W'(WB_DEPTH);
     end
+    for (int way = 0; way < NUM_WAYS; way++) reported_corr[way] = s3_ecc[way] == ECC_CORR;
+  end
+
+  // Keep the youngest entry written to every way of every set, and take the
+  // ones of the set in S2 as they stand after that cycle's capture. The reset
+  // walk writes invalid entries, which are all zero.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int set = 0; set < NUM_SETS; set++) begin
+        for (int way = 0; way < NUM_WAYS; way++) written[set][way] <= '0;
+      end
+    end else begin
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        if (wr_go && wr_set == s2_set && wr_mask[way]) expected[way] <= wr_entry[way];
+        else expected[way] <= written[s2_set][way];
+        if (wr_go && wr_mask[way]) written[wr_set][way] <= wr_entry[way];
+      end
+    end
+    s2_set <= rd_set;
   end
 
   // Writes to the set being looked up, in its S1 and S2 cycles
@@ -80,6 +106,8 @@ module bzd_dirarray_chk
   assert property (@(posedge clk) disable iff (!rst_n) wr_go |-> wb_free[bzd_bank(wr_set)] != '0);
   a_free_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) wb_over == '0);
+  a_capture_fits_record :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_go |-> $countones(wr_mask) <= WB_LANES);
 
   // Macro ports
   a_one_access_per_macro :
@@ -98,11 +126,8 @@ module bzd_dirarray_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       init_busy |-> !rd_valid && !wr_valid && !plru_wr_valid);
 
-  // History and patch. A record captured in the S1 or S2 cycle of a lookup to
-  // its set must replace those ways at S3, whether it is still buffered or has
-  // drained in the meantime.
-  a_history_follows_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n) hist_hit != '0 |-> s3_valid);
+  // Patch. A record captured in the S1 or S2 cycle of a lookup to its set, or
+  // drained in its S2 cycle, must replace those ways at S3.
   a_patch_write_in_s2 :
   assert property (@(posedge clk) disable iff (!rst_n) wr_in_s2 |=> (patch_hit & $past(
       wr_mask
@@ -124,6 +149,19 @@ module bzd_dirarray_chk
   a_patched_ways_clean :
   assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> (patch_hit & ~way_clean) == '0);
 
+  // Every readable way at S3 holds the youngest entry written to it up to the
+  // end of the lookup's S2 cycle
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : gen_youngest
+    a_patch_youngest :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s3_valid && (found_ecc[way] == ECC_OK || (found_ecc[way] == ECC_CORR && expected[way].key.valid))
+        |-> s3_entry[way] == expected[way]);
+  end
+
+  // At most one corrected way is offered for write-back
+  a_one_corrected_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> $onehot0(reported_corr));
+
   // Compare results
   a_one_format :
   assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> (s3_blk_hit & s3_reg_match) == '0);
@@ -142,7 +180,7 @@ module bzd_dirarray_chk
   a_log_after_lookup :
   assert property (@(posedge clk) disable iff (!rst_n) log_valid |-> $past(s3_valid));
 
-  c_patch_from_history :
+  c_patch_from_drain :
   cover property (@(posedge clk) disable iff (!rst_n) drain_in_s2);
   c_write_in_s1 :
   cover property (@(posedge clk) disable iff (!rst_n) wr_in_s1);
@@ -166,7 +204,9 @@ bind bzd_dirarray bzd_dirarray_chk u_bzd_dirarray_chk (
     .wr_mask      (arr.wr_mask),
     .plru_wr_valid(arr.plru_wr_valid),
     .wb_free      (arr.wb_free),
+    .wr_entry     (arr.wr_entry),
     .s3_valid     (arr.s3_valid),
+    .s3_entry     (arr.s3_entry),
     .s3_ecc       (arr.s3_ecc),
     .s3_blk_hit   (arr.s3_blk_hit),
     .s3_reg_match (arr.s3_reg_match),
@@ -183,6 +223,6 @@ bind bzd_dirarray bzd_dirarray_chk u_bzd_dirarray_chk (
     .s2_valid     (s2_valid),
     .s2_bank      (s2_bank),
     .s2_row       (s2_row),
-    .hist_hit     (hist_hit),
+    .found_ecc    (s3_ecc),
     .patch_hit    (patch_hit)
 );

@@ -1,156 +1,261 @@
-// Array write buffer of one bank
+// Array write buffer
 
 module bzd_dirarray_wbuf
   import bzd_pkg::*;
+  import bzd_dirarray_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
+    input  logic                       clk,
+    input  logic                       rst_n,
     // Capture at the end of S5
-    input  logic                      wr_valid,
-    input  logic       [   ROW_W-1:0] wr_row,
-    input  logic       [NUM_WAYS-1:0] wr_mask,
-    input  bzd_entry_t                wr_entry   [NUM_WAYS],
-    // Drain to the way macros
-    input  logic                      drain_allow,
-    output logic                      drain_valid,
-    output logic       [   ROW_W-1:0] drain_row,
-    output logic       [NUM_WAYS-1:0] drain_mask,
-    output bzd_entry_t                drain_entry[NUM_WAYS],
-    // Patch probe, row given in S2 and ways returned in S3
-    input  logic                      probe_valid,
-    input  logic       [   ROW_W-1:0] probe_row,
-    output logic       [NUM_WAYS-1:0] probe_hit,
-    output bzd_entry_t                probe_entry[NUM_WAYS],
-    output logic       [WB_CNT_W-1:0] free_slots
+    input  logic                       wr_valid,
+    input  logic       [   BANK_W-1:0] wr_bank,
+    input  logic       [    ROW_W-1:0] wr_row,
+    input  logic       [ NUM_WAYS-1:0] wr_mask,
+    input  bzd_entry_t                 wr_entry    [ NUM_WAYS],
+    // Drain of one record in every bank that S1 leaves free
+    input  logic       [NUM_BANKS-1:0] drain_allow,
+    output logic       [NUM_BANKS-1:0] drain_valid,
+    output logic       [    ROW_W-1:0] drain_row   [NUM_BANKS],
+    output logic       [ NUM_WAYS-1:0] drain_mask  [NUM_BANKS],
+    output bzd_entry_t                 drain_entry [NUM_BANKS][NUM_WAYS],
+    // Patch probe, set given in S2 and ways returned in S3
+    input  logic                       probe_valid,
+    input  logic       [   BANK_W-1:0] probe_bank,
+    input  logic       [    ROW_W-1:0] probe_row,
+    output logic       [ NUM_WAYS-1:0] patch_hit,
+    output bzd_entry_t                 patch_entry [ NUM_WAYS],
+    output logic       [ WB_CNT_W-1:0] free_records
 );
 
-  localparam int unsigned PTR_W = $clog2(WB_DEPTH);
-  localparam logic [PTR_W-1:0] LAST_SLOT = PTR_W'(WB_DEPTH - 1);
+  localparam int unsigned RANK_W = WAY_W + 1;
 
-  logic       [WB_DEPTH-1:0] slot_valid;
-  logic       [   ROW_W-1:0] slot_row       [WB_DEPTH];
-  logic       [NUM_WAYS-1:0] slot_mask      [WB_DEPTH];
-  bzd_entry_t                slot_entry     [WB_DEPTH] [NUM_WAYS];
-  logic       [   PTR_W-1:0] head;
-  logic       [   PTR_W-1:0] tail;
-  logic       [WB_CNT_W-1:0] count;
-  logic       [WB_DEPTH-1:0] head_onehot;
-  logic       [WB_DEPTH-1:0] tail_onehot;
-  logic       [WB_DEPTH-1:0] row_hit;
-  logic                      merge;
-  logic                      allocate;
-  logic                      hold_head;
-  logic                      pop;
-  logic       [WB_DEPTH-1:0] write_slot;
-  logic       [WB_DEPTH-1:0] next_valid;
-  logic       [NUM_WAYS-1:0] next_mask      [WB_DEPTH];
-  logic       [WB_DEPTH-1:0] probe_next;
-  logic       [NUM_WAYS-1:0] probe_select   [WB_DEPTH];
-  logic       [NUM_WAYS-1:0] probe_hit_next;
-  logic       [NUM_WAYS-1:0] select         [WB_DEPTH];
+  typedef logic [WB_DEPTH-1:0] slot_mask_t;
+  typedef logic [WB_LANES-1:0] lane_mask_t;
 
-  // Decode the pointers and look up the written row
+  // Records, each a bank, a row and up to four lanes of one way each
+  lane_mask_t                 lane_valid     [ WB_DEPTH];
+  logic       [ NUM_WAYS-1:0] lane_way       [ WB_DEPTH] [WB_LANES];
+  bzd_entry_t                 lane_entry     [ WB_DEPTH] [WB_LANES];
+  logic       [   BANK_W-1:0] slot_bank      [ WB_DEPTH];
+  logic       [    ROW_W-1:0] slot_row       [ WB_DEPTH];
+  slot_mask_t                 older          [ WB_DEPTH];
+  slot_mask_t                 drain_pick     [NUM_BANKS];
+  lane_mask_t                 lane_probe     [ WB_DEPTH];
+
+  // Capture
+  logic                       wr_go;
+  lane_mask_t                 new_lanes;
+  logic       [ NUM_WAYS-1:0] new_way        [ WB_LANES];
+  bzd_entry_t                 new_entry      [ WB_LANES];
+  lane_mask_t                 replaced       [ WB_DEPTH];
+  logic                       rewrite;
+  slot_mask_t                 slot_free;
+  slot_mask_t                 allocate;
+
+  // Next state
+  logic       [NUM_BANKS-1:0] drain_go;
+  slot_mask_t                 drained;
+  lane_mask_t                 kept           [ WB_DEPTH];
+  lane_mask_t                 lane_valid_next[ WB_DEPTH];
+  logic       [   BANK_W-1:0] bank_next      [ WB_DEPTH];
+  slot_mask_t                 older_next     [ WB_DEPTH];
+  slot_mask_t                 ahead_of       [ WB_DEPTH];
+  slot_mask_t                 candidate      [NUM_BANKS];
+  slot_mask_t                 remaining      [NUM_BANKS];
+  slot_mask_t                 first_pick     [NUM_BANKS];
+  slot_mask_t                 second_pick    [NUM_BANKS];
+  slot_mask_t                 pick_next      [NUM_BANKS];
+  slot_mask_t                 valid_next;
+  logic       [ WB_CNT_W-1:0] free_next;
+  logic                       new_match;
+  lane_mask_t                 probe_next     [ WB_DEPTH];
+
+  // Pack the written ways into lanes, lowest way first
   always_comb begin
-    for (int slot = 0; slot < WB_DEPTH; slot++) begin
-      head_onehot[slot] = (head == PTR_W'(slot));
-      tail_onehot[slot] = (tail == PTR_W'(slot));
-      row_hit[slot] = slot_valid[slot] && (slot_row[slot] == wr_row);
+    logic [RANK_W-1:0] ways_below;
+    for (int lane = 0; lane < WB_LANES; lane++) begin
+      new_way[lane]   = '0;
+      new_entry[lane] = '0;
     end
-  end
-
-  // Merge into the record of the same row, else take the tail slot
-  assign merge       = wr_valid && (row_hit != '0);
-  assign allocate    = wr_valid && (row_hit == '0);
-  assign write_slot  = allocate ? tail_onehot : (merge ? row_hit : '0);
-
-  // Drain the oldest record unless S1 reads this bank. A record that takes a
-  // merge while it drains stays buffered, so its new ways drain later.
-  assign drain_valid = drain_allow && (count != '0);
-  assign drain_row   = slot_row[head];
-  assign drain_mask  = slot_mask[head];
-  assign drain_entry = slot_entry[head];
-  assign hold_head   = merge && ((row_hit & head_onehot) != '0);
-  assign pop         = drain_valid && !hold_head;
-
-  // Track the ring pointers and the occupancy
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      head  <= '0;
-      tail  <= '0;
-      count <= '0;
-    end else begin
-      if (pop) head <= (head == LAST_SLOT) ? '0 : head + 1'b1;
-      if (allocate) tail <= (tail == LAST_SLOT) ? '0 : tail + 1'b1;
-      if (allocate && !pop) count <= count + 1'b1;
-      else if (pop && !allocate) count <= count - 1'b1;
-    end
-  end
-
-  assign free_slots = WB_CNT_W'(WB_DEPTH) - count;
-
-  // Form the next row, way mask and valid of each slot
-  always_comb begin
-    for (int slot = 0; slot < WB_DEPTH; slot++) begin
-      next_valid[slot] = write_slot[slot] || (slot_valid[slot] && !(pop && head_onehot[slot]));
-      if (!write_slot[slot]) next_mask[slot] = slot_mask[slot];
-      else if (allocate) next_mask[slot] = wr_mask;
-      else next_mask[slot] = slot_mask[slot] | wr_mask;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_valid <= '0;
-      for (int slot = 0; slot < WB_DEPTH; slot++) begin
-        slot_row[slot]  <= '0;
-        slot_mask[slot] <= '0;
-      end
-    end else begin
-      slot_valid <= next_valid;
-      for (int slot = 0; slot < WB_DEPTH; slot++) begin
-        if (write_slot[slot]) slot_row[slot] <= wr_row;
-        slot_mask[slot] <= next_mask[slot];
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      ways_below = RANK_W'($countones(wr_mask & ((NUM_WAYS'(1) << way) - 1'b1)));
+      for (int lane = 0; lane < WB_LANES; lane++) begin
+        if (wr_mask[way] && ways_below == RANK_W'(lane)) begin
+          new_way[lane][way] = 1'b1;
+          new_entry[lane]    = new_entry[lane] | wr_entry[way];
+        end
       end
     end
+    for (int lane = 0; lane < WB_LANES; lane++) new_lanes[lane] = new_way[lane] != '0;
   end
 
-  // Newer ways replace the buffered ones
+  // Retire the buffered lanes that the capture writes again
+  assign wr_go = wr_valid && (wr_mask != '0);
+
+  always_comb begin
+    rewrite = 1'b0;
+    for (int slot = 0; slot < WB_DEPTH; slot++) begin
+      for (int lane = 0; lane < WB_LANES; lane++) begin
+        replaced[slot][lane] = wr_go && lane_valid[slot][lane] && slot_bank[slot] == wr_bank
+            && slot_row[slot] == wr_row && (lane_way[slot][lane] & wr_mask) != '0;
+      end
+      rewrite = rewrite || (replaced[slot] != '0);
+    end
+  end
+
+  // Take the lowest free slot. A slot that empties in this cycle is free only
+  // from the next one, so a lookup in S2 can still read it in S3.
+  always_comb begin
+    for (int slot = 0; slot < WB_DEPTH; slot++) slot_free[slot] = lane_valid[slot] == '0;
+  end
+
+  assign allocate = wr_go ? (slot_free & (~slot_free + 1'b1)) : '0;
+
+  // Drain the picked record of every bank that S1 does not read
+  always_comb begin
+    drained = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      drain_go[bank] = drain_allow[bank] && (drain_pick[bank] != '0);
+      if (drain_go[bank]) drained = drained | drain_pick[bank];
+    end
+  end
+
+  // Form the lanes, banks and age order after this cycle
+  always_comb begin
+    for (int slot = 0; slot < WB_DEPTH; slot++) begin
+      if (allocate[slot]) begin
+        kept[slot]      = new_lanes;
+        bank_next[slot] = wr_bank;
+      end else begin
+        kept[slot]      = lane_valid[slot] & ~replaced[slot];
+        bank_next[slot] = slot_bank[slot];
+      end
+      lane_valid_next[slot] = drained[slot] ? '0 : kept[slot];
+      valid_next[slot] = lane_valid_next[slot] != '0;
+      for (int other = 0; other < WB_DEPTH; other++) begin
+        if (allocate[slot]) older_next[slot][other] = 1'b0;
+        else if (allocate[other]) older_next[slot][other] = 1'b1;
+        else older_next[slot][other] = older[slot][other];
+      end
+    end
+    for (int slot = 0; slot < WB_DEPTH; slot++) begin
+      for (int other = 0; other < WB_DEPTH; other++)
+      ahead_of[slot][other] = older_next[other][slot];
+    end
+  end
+
+  assign free_next = WB_CNT_W'(WB_DEPTH) - WB_CNT_W'($countones(valid_next));
+
+  // Pick the oldest record of each bank for the next cycle. The drain decision
+  // comes late from S1, so both outcomes are formed and it only selects.
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int slot = 0; slot < WB_DEPTH; slot++) begin
+        candidate[bank][slot] = kept[slot] != '0 && bank_next[slot] == BANK_W'(bank);
+      end
+      remaining[bank] = candidate[bank] & ~drain_pick[bank];
+      for (int slot = 0; slot < WB_DEPTH; slot++) begin
+        first_pick[bank][slot] = candidate[bank][slot] && (candidate[bank] & ahead_of[slot]) == '0;
+        second_pick[bank][slot] = remaining[bank][slot] && (remaining[bank] & ahead_of[slot]) == '0;
+      end
+      pick_next[bank] = drain_go[bank] ? second_pick[bank] : first_pick[bank];
+    end
+  end
+
+  // Match the probe against the lanes as they will stand in S3. A lane that
+  // drains in this cycle is still matched, because the macro read of the
+  // lookup missed it and its slot is not reused before S3.
+  assign new_match = wr_bank == probe_bank && wr_row == probe_row;
+
+  always_comb begin
+    for (int slot = 0; slot < WB_DEPTH; slot++) begin
+      if (!probe_valid) probe_next[slot] = '0;
+      else if (allocate[slot]) probe_next[slot] = new_match ? new_lanes : '0;
+      else if (slot_bank[slot] == probe_bank && slot_row[slot] == probe_row)
+        probe_next[slot] = kept[slot];
+      else probe_next[slot] = '0;
+    end
+  end
+
+  // Control registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < WB_DEPTH; slot++) begin
+        lane_valid[slot] <= '0;
+        older[slot]      <= '0;
+        lane_probe[slot] <= '0;
+      end
+      for (int bank = 0; bank < NUM_BANKS; bank++) drain_pick[bank] <= '0;
+      free_records <= WB_CNT_W'(WB_DEPTH);
+    end else begin
+      lane_valid   <= lane_valid_next;
+      older        <= older_next;
+      lane_probe   <= probe_next;
+      drain_pick   <= pick_next;
+      free_records <= free_next;
+    end
+  end
+
+  // Record contents, written only when a slot is taken
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < WB_DEPTH; slot++) begin
+      if (allocate[slot]) begin
+        slot_bank[slot]  <= wr_bank;
+        slot_row[slot]   <= wr_row;
+        lane_way[slot]   <= new_way;
+        lane_entry[slot] <= new_entry;
+      end
+    end
+  end
+
+  // Spread the lanes of each picked record over the ways of its bank
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      lane_mask_t                picked_valid;
+      logic       [NUM_WAYS-1:0] picked_way   [WB_LANES];
+      bzd_entry_t                picked_entry [WB_LANES];
+      picked_valid    = '0;
+      drain_row[bank] = '0;
+      for (int lane = 0; lane < WB_LANES; lane++) begin
+        picked_way[lane]   = '0;
+        picked_entry[lane] = '0;
+      end
+      for (int slot = 0; slot < WB_DEPTH; slot++) begin
+        if (drain_pick[bank][slot]) begin
+          picked_valid    = picked_valid | lane_valid[slot];
+          drain_row[bank] = drain_row[bank] | slot_row[slot];
+          for (int lane = 0; lane < WB_LANES; lane++) begin
+            picked_way[lane]   = picked_way[lane] | lane_way[slot][lane];
+            picked_entry[lane] = picked_entry[lane] | lane_entry[slot][lane];
+          end
+        end
+      end
+      drain_valid[bank] = drain_go[bank];
       for (int way = 0; way < NUM_WAYS; way++) begin
-        if (write_slot[slot] && wr_mask[way]) slot_entry[slot][way] <= wr_entry[way];
+        drain_mask[bank][way]  = 1'b0;
+        drain_entry[bank][way] = '0;
+        for (int lane = 0; lane < WB_LANES; lane++) begin
+          if (picked_valid[lane] && picked_way[lane][way]) begin
+            drain_mask[bank][way]  = 1'b1;
+            drain_entry[bank][way] = drain_entry[bank][way] | picked_entry[lane];
+          end
+        end
       end
     end
   end
 
-  // Match the probe against the slots as they will be in S3, and register
-  // one select per slot and way to keep the S3 mux short
-  always_comb begin
-    probe_hit_next = '0;
-    for (int slot = 0; slot < WB_DEPTH; slot++) begin
-      if (write_slot[slot]) probe_next[slot] = probe_valid && (wr_row == probe_row);
-      else probe_next[slot] = probe_valid && next_valid[slot] && (slot_row[slot] == probe_row);
-      probe_select[slot] = probe_next[slot] ? next_mask[slot] : '0;
-      probe_hit_next = probe_hit_next | probe_select[slot];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      probe_hit <= '0;
-      for (int slot = 0; slot < WB_DEPTH; slot++) select[slot] <= '0;
-    end else begin
-      probe_hit <= probe_hit_next;
-      for (int slot = 0; slot < WB_DEPTH; slot++) select[slot] <= probe_select[slot];
-    end
-  end
-
-  // Return the buffered ways of the probed row
+  // Return the lanes that the probe selected, one per way at most
   always_comb begin
     for (int way = 0; way < NUM_WAYS; way++) begin
-      probe_entry[way] = '0;
+      patch_hit[way]   = 1'b0;
+      patch_entry[way] = '0;
       for (int slot = 0; slot < WB_DEPTH; slot++) begin
-        if (select[slot][way]) probe_entry[way] = probe_entry[way] | slot_entry[slot][way];
+        for (int lane = 0; lane < WB_LANES; lane++) begin
+          if (lane_probe[slot][lane] && lane_way[slot][lane][way]) begin
+            patch_hit[way]   = 1'b1;
+            patch_entry[way] = patch_entry[way] | lane_entry[slot][lane];
+          end
+        end
       end
     end
   end

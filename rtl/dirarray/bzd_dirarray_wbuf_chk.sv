@@ -2,138 +2,178 @@
 
 module bzd_dirarray_wbuf_chk
   import bzd_pkg::*;
-#(
-    parameter int unsigned PTR_W = 3
-) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                wr_valid,
-    input logic [NUM_WAYS-1:0] wr_mask,
-    input logic                allocate,
-    input logic                drain_valid,
-    input logic [NUM_WAYS-1:0] drain_mask,
-    input logic                pop,
-    input logic                probe_valid,
-    input logic [   ROW_W-1:0] probe_row,
-    input logic [NUM_WAYS-1:0] probe_hit,
-    input logic [WB_DEPTH-1:0] slot_valid,
-    input logic [   ROW_W-1:0] slot_row   [WB_DEPTH],
-    input logic [NUM_WAYS-1:0] slot_mask  [WB_DEPTH],
-    input logic [   PTR_W-1:0] head,
-    input logic [   PTR_W-1:0] tail,
-    input logic [WB_CNT_W-1:0] count,
-    input logic [WB_CNT_W-1:0] free_slots
+  import bzd_dirarray_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 wr_go,
+    input logic [ NUM_WAYS-1:0] wr_mask,
+    input logic [ WB_DEPTH-1:0] allocate,
+    input logic [ WB_DEPTH-1:0] slot_free,
+    input logic [ WB_LANES-1:0] replaced    [ WB_DEPTH],
+    input logic                 rewrite,
+    input logic [ WB_DEPTH-1:0] drained,
+    input logic [NUM_BANKS-1:0] drain_valid,
+    input logic [ NUM_WAYS-1:0] drain_mask  [NUM_BANKS],
+    input logic [ WB_DEPTH-1:0] drain_pick  [NUM_BANKS],
+    input logic [ WB_LANES-1:0] lane_valid  [ WB_DEPTH],
+    input logic [ NUM_WAYS-1:0] lane_way    [ WB_DEPTH][WB_LANES],
+    input logic [   BANK_W-1:0] slot_bank   [ WB_DEPTH],
+    input logic [    ROW_W-1:0] slot_row    [ WB_DEPTH],
+    input logic [ WB_LANES-1:0] lane_probe  [ WB_DEPTH],
+    input logic [ WB_LANES-1:0] probe_next  [ WB_DEPTH],
+    input logic [ WB_CNT_W-1:0] free_records
 );
 
-  logic [WB_DEPTH-1:0] tail_onehot;
-  logic [WB_DEPTH-1:0] head_onehot;
-  logic                row_clash;
-  logic                probe_valid_q;
-  logic [   ROW_W-1:0] probe_row_q;
-  logic [NUM_WAYS-1:0] buffered_ways;
+  int unsigned                captures;
+  int unsigned                stamp           [ WB_DEPTH];
+  logic        [WB_DEPTH-1:0] slot_live;
+  logic        [WB_DEPTH-1:0] oldest          [NUM_BANKS];
+  logic                       lane_clash;
+  logic                       lane_bad_way;
+  int                         way_selects     [ NUM_WAYS];
+  logic                       probe_drained;
+  logic                       rewrite_drained;
 
-  assign tail_onehot = WB_DEPTH'(1) << tail;
-  assign head_onehot = WB_DEPTH'(1) << head;
+  // Stamp every record as it is captured
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      captures <= 0;
+    end else if (allocate != '0) begin
+      captures <= captures + 1;
+      for (int slot = 0; slot < WB_DEPTH; slot++) if (allocate[slot]) stamp[slot] <= captures;
+    end
+  end
 
-  // Find two live records of one row
+  // Find the oldest live record of each bank by its stamp
   always_comb begin
-    row_clash = 1'b0;
-    for (int first = 0; first < WB_DEPTH; first++) begin
-      for (int second = first + 1; second < WB_DEPTH; second++) begin
-        if (slot_valid[first] && slot_valid[second] && slot_row[first] == slot_row[second]) begin
-          row_clash = 1'b1;
+    for (int slot = 0; slot < WB_DEPTH; slot++) slot_live[slot] = lane_valid[slot] != '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      int unsigned best;
+      best = '1;
+      oldest[bank] = '0;
+      for (int slot = 0; slot < WB_DEPTH; slot++) begin
+        if (slot_live[slot] && slot_bank[slot] == BANK_W'(bank) && stamp[slot] < best) begin
+          best = stamp[slot];
+          oldest[bank] = '0;
+          oldest[bank][slot] = 1'b1;
         end
       end
     end
   end
 
-  // Collect the buffered ways of the row probed one cycle ago
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      probe_valid_q <= 1'b0;
-      probe_row_q   <= '0;
-    end else begin
-      probe_valid_q <= probe_valid;
-      probe_row_q   <= probe_row;
-    end
-  end
-
+  // Look for two live lanes of one way of one set, and for lanes without one way
   always_comb begin
-    buffered_ways = '0;
+    lane_clash   = 1'b0;
+    lane_bad_way = 1'b0;
     for (int slot = 0; slot < WB_DEPTH; slot++) begin
-      if (probe_valid_q && slot_valid[slot] && slot_row[slot] == probe_row_q) begin
-        buffered_ways = buffered_ways | slot_mask[slot];
+      for (int lane = 0; lane < WB_LANES; lane++) begin
+        if (lane_valid[slot][lane] && !$onehot(lane_way[slot][lane])) lane_bad_way = 1'b1;
+        for (int other = slot; other < WB_DEPTH; other++) begin
+          for (int other_lane = 0; other_lane < WB_LANES; other_lane++) begin
+            if ((other > slot || other_lane > lane) && lane_valid[slot][lane]
+                && lane_valid[other][other_lane] && slot_bank[slot] == slot_bank[other]
+                && slot_row[slot] == slot_row[other]
+                && (lane_way[slot][lane] & lane_way[other][other_lane]) != '0) begin
+              lane_clash = 1'b1;
+            end
+          end
+        end
       end
     end
   end
 
-  // Occupancy
-  a_count_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= WB_CNT_W'(WB_DEPTH));
-  a_count_matches_slots :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(slot_valid) == int'(count));
-  a_free_slots :
-  assert property (@(posedge clk) disable iff (!rst_n) free_slots + count == WB_CNT_W'(WB_DEPTH));
+  // Count the lanes that the registered probe selects for each way
+  always_comb begin
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      way_selects[way] = 0;
+      for (int slot = 0; slot < WB_DEPTH; slot++) begin
+        for (int lane = 0; lane < WB_LANES; lane++) begin
+          if (lane_probe[slot][lane] && lane_way[slot][lane][way]) way_selects[way]++;
+        end
+      end
+    end
+  end
 
-  // Ring order, oldest record at the head
-  a_ring_tail :
-  assert property (@(posedge clk) disable iff (!rst_n) tail == PTR_W'(int'(head) + int'(count)));
-  a_head_live :
-  assert property (@(posedge clk) disable iff (!rst_n) (count != '0) |-> (slot_valid & head_onehot) != '0);
+  // Cover conditions of draining slots
+  always_comb begin
+    probe_drained   = 1'b0;
+    rewrite_drained = 1'b0;
+    for (int slot = 0; slot < WB_DEPTH; slot++) begin
+      if (drained[slot] && probe_next[slot] != '0) probe_drained = 1'b1;
+      if (drained[slot] && replaced[slot] != '0) rewrite_drained = 1'b1;
+    end
+  end
 
-  // Capture never overwrites a live record
-  a_allocate_free_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      allocate |-> (slot_valid & tail_onehot) == '0 || (pop && head == tail));
-  a_capture_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> count != WB_CNT_W'(WB_DEPTH));
-  a_capture_has_ways :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_mask != '0);
+  // Capacity. The issue hold leaves a free slot for every capture, and a
+  // capture fits the lanes of one record.
+  a_capture_has_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_go |-> slot_free != '0);
+  a_capture_fits_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_go |-> $countones(wr_mask) <= WB_LANES);
+  a_allocate_one_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      allocate
+  ) && (allocate & ~slot_free) == '0 && (allocate & drained) == '0);
+  a_free_records :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(free_records) == WB_DEPTH - $countones(
+      slot_live
+  ));
+  a_free_matches_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_live ^ ~slot_free) == '0);
 
-  // One record per row, so a probe finds at most one
-  a_one_record_per_row :
-  assert property (@(posedge clk) disable iff (!rst_n) !row_clash);
+  // One live lane per way of a set, each naming exactly one way
+  a_one_lane_per_way :
+  assert property (@(posedge clk) disable iff (!rst_n) !lane_clash);
+  a_lane_one_way :
+  assert property (@(posedge clk) disable iff (!rst_n) !lane_bad_way);
 
-  // The registered probe result equals the buffer as it stands in S3
-  a_probe_current :
-  assert property (@(posedge clk) disable iff (!rst_n) probe_hit == buffered_ways);
+  // Drains take the oldest record of each bank, at most one per bank
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank
+    a_pick_oldest :
+    assert property (@(posedge clk) disable iff (!rst_n) drain_pick[bank] == oldest[bank]);
+    a_drain_has_ways :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        drain_valid[bank] |-> drain_mask[bank] != '0);
+  end
 
-  // Drains write at least one way and leave the ring in order
-  a_drain_has_ways :
-  assert property (@(posedge clk) disable iff (!rst_n) drain_valid |-> drain_mask != '0);
-  a_drain_live :
-  assert property (@(posedge clk) disable iff (!rst_n) drain_valid |-> count != '0);
-  a_pop_drains :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> drain_valid);
+  // The registered probe names at most one lane per way
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : gen_way
+    a_probe_one_lane :
+    assert property (@(posedge clk) disable iff (!rst_n) way_selects[way] <= 1);
+  end
 
-  c_full :
-  cover property (@(posedge clk) disable iff (!rst_n) count == WB_CNT_W'(WB_DEPTH));
-  c_merge :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_valid && !allocate);
-  c_merge_into_draining_record :
-  cover property (@(posedge clk) disable iff (!rst_n) drain_valid && !pop);
+  c_low_free :
+  cover property (@(posedge clk) disable iff (!rst_n) free_records <= WB_CNT_W'(2));
+  c_rewrite :
+  cover property (@(posedge clk) disable iff (!rst_n) rewrite);
+  c_rewrite_draining :
+  cover property (@(posedge clk) disable iff (!rst_n) rewrite_drained);
+  c_probe_draining :
+  cover property (@(posedge clk) disable iff (!rst_n) probe_drained);
+  c_drain_three_banks :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(drain_valid) >= 3);
 
 endmodule
 
-bind bzd_dirarray_wbuf bzd_dirarray_wbuf_chk #(
-    .PTR_W(PTR_W)
-) u_bzd_dirarray_wbuf_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .wr_valid   (wr_valid),
-    .wr_mask    (wr_mask),
-    .allocate   (allocate),
-    .drain_valid(drain_valid),
-    .drain_mask (drain_mask),
-    .pop        (pop),
-    .probe_valid(probe_valid),
-    .probe_row  (probe_row),
-    .probe_hit  (probe_hit),
-    .slot_valid (slot_valid),
-    .slot_row   (slot_row),
-    .slot_mask  (slot_mask),
-    .head       (head),
-    .tail       (tail),
-    .count      (count),
-    .free_slots (free_slots)
+bind bzd_dirarray_wbuf bzd_dirarray_wbuf_chk u_bzd_dirarray_wbuf_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .wr_go       (wr_go),
+    .wr_mask     (wr_mask),
+    .allocate    (allocate),
+    .slot_free   (slot_free),
+    .replaced    (replaced),
+    .rewrite     (rewrite),
+    .drained     (drained),
+    .drain_valid (drain_valid),
+    .drain_mask  (drain_mask),
+    .drain_pick  (drain_pick),
+    .lane_valid  (lane_valid),
+    .lane_way    (lane_way),
+    .slot_bank   (slot_bank),
+    .slot_row    (slot_row),
+    .lane_probe  (lane_probe),
+    .probe_next  (probe_next),
+    .free_records(free_records)
 );

@@ -49,8 +49,8 @@ package bzd_pkg;
   localparam int unsigned EGQ_CNT_W = 5;
   localparam int unsigned SNP_SLOTS_PER_LOOKUP = 2;
 
-  // Array write buffer, per bank
-  localparam int unsigned WB_DEPTH = 8;
+  // Array write buffer, in write records shared by the four banks
+  localparam int unsigned WB_DEPTH = 10;
   localparam int unsigned WB_CNT_W = 4;
 
   // Pipeline

@@ -132,6 +132,7 @@ package bzd_lookup_board_pkg;
     int stat_parks_by_kind[4];
     int stat_full_sets;
     int min_wb_free;
+    int write_hold_cycles;
 
     function new(bit [HOME_W-1:0] home_id, bit [RLOG_W-1:0] region_log, bit hashed, bit lazy_merge);
       home = home_id;
@@ -150,6 +151,7 @@ package bzd_lookup_board_pkg;
       stat_parks = 0;
       stat_full_sets = 0;
       min_wb_free = WB_DEPTH;
+      write_hold_cycles = 0;
       foreach (stat_parks_by_kind[k]) stat_parks_by_kind[k] = 0;
       for (int set = 0; set < NUM_SETS; set++) begin
         for (int way = 0; way < NUM_WAYS; way++) begin
@@ -189,6 +191,7 @@ package bzd_lookup_board_pkg;
 
       // Record issues and accepted requests, after checking the issue holds
       check(!(new_issue && retry_issue), "request and retry entry issued in one cycle");
+      if (int'(s.wb_free[0]) < issued.size() + 1) write_hold_cycles++;
       if (new_issue || retry_issue) begin
         int new_in_flight = 0;
         foreach (issued[k]) if (!issued[k].retried) new_in_flight++;

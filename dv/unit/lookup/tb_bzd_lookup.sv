@@ -248,6 +248,18 @@ module tb_bzd_lookup;
     end
   end
 
+  // Count rewrites of buffered ways and the fewest free write records
+  int wbuf_rewrites = 0;
+  int wbuf_fewest_free = WB_DEPTH;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dirarray.u_wbuf.rewrite) wbuf_rewrites++;
+      if (int'(u_dirarray.u_wbuf.free_records) < wbuf_fewest_free)
+        wbuf_fewest_free = int'(u_dirarray.u_wbuf.free_records);
+    end
+  end
+
   event dump_now;
   logic [WAY_WORD_W-1:0] dump_words[NUM_WAYS][NUM_BANKS][ROWS_PER_BANK];
 
@@ -286,6 +298,12 @@ module tb_bzd_lookup;
     rst_n = 1'b1;
     wait_init();
     run_test(test_name);
+    $display("write buffer: %0d rewrites of buffered ways, %0d cycles held for write records, fewest free records %0d",
+             wbuf_rewrites, board.write_hold_cycles, wbuf_fewest_free);
+    if (test_name != "random") begin
+      check(wbuf_rewrites > 0, "no capture rewrote a buffered way");
+      check(board.write_hold_cycles > 0, "the write buffer never held an issue");
+    end
     errors += board.errors + board.stub.errors;
     $display("lookup testbench: %0d checks, %0d errors", board.checks + checks, errors);
     if (errors == 0) $display("TEST PASSED");
