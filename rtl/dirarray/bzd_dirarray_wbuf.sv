@@ -65,7 +65,9 @@ module bzd_dirarray_wbuf
   slot_mask_t                 first_pick     [NUM_BANKS];
   slot_mask_t                 second_pick    [NUM_BANKS];
   slot_mask_t                 pick_next      [NUM_BANKS];
-  slot_mask_t                 valid_next;
+  slot_mask_t                 slot_kept;
+  logic       [ WB_CNT_W-1:0] free_kept;
+  logic       [ WB_CNT_W-1:0] drain_count;
   logic       [ WB_CNT_W-1:0] free_next;
   logic                       new_match;
   lane_mask_t                 probe_next     [ WB_DEPTH];
@@ -131,7 +133,7 @@ module bzd_dirarray_wbuf
         bank_next[slot] = slot_bank[slot];
       end
       lane_valid_next[slot] = drained[slot] ? '0 : kept[slot];
-      valid_next[slot] = lane_valid_next[slot] != '0;
+      slot_kept[slot] = allocate[slot] || (lane_valid[slot] & ~replaced[slot]) != '0;
       for (int other = 0; other < WB_DEPTH; other++) begin
         if (allocate[slot]) older_next[slot][other] = 1'b0;
         else if (allocate[other]) older_next[slot][other] = 1'b1;
@@ -144,14 +146,24 @@ module bzd_dirarray_wbuf
     end
   end
 
-  assign free_next = WB_CNT_W'(WB_DEPTH) - WB_CNT_W'($countones(valid_next));
+  // Count the free slots from the capture alone and add the drains last,
+  // since the drains depend on the S1 read
+  always_comb begin
+    drain_count = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (drain_go[bank] && (drain_pick[bank] & slot_kept) != '0) drain_count = drain_count + 1'b1;
+    end
+  end
+
+  assign free_kept = WB_CNT_W'(WB_DEPTH) - WB_CNT_W'($countones(slot_kept));
+  assign free_next = free_kept + drain_count;
 
   // Pick the oldest record of each bank for the next cycle. The drain decision
   // comes late from S1, so both outcomes are formed and it only selects.
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       for (int slot = 0; slot < WB_DEPTH; slot++) begin
-        candidate[bank][slot] = kept[slot] != '0 && bank_next[slot] == BANK_W'(bank);
+        candidate[bank][slot] = slot_kept[slot] && bank_next[slot] == BANK_W'(bank);
       end
       remaining[bank] = candidate[bank] & ~drain_pick[bank];
       for (int slot = 0; slot < WB_DEPTH; slot++) begin
@@ -164,13 +176,15 @@ module bzd_dirarray_wbuf
 
   // Match the probe against the lanes as they will stand in S3. A lane that
   // drains in this cycle is still matched, because the macro read of the
-  // lookup missed it and its slot is not reused before S3.
+  // lookup missed it and its slot is not reused before S3. All lanes of a new
+  // record are matched, which keeps the lane packing off this path, and its
+  // unused lanes name no way.
   assign new_match = wr_bank == probe_bank && wr_row == probe_row;
 
   always_comb begin
     for (int slot = 0; slot < WB_DEPTH; slot++) begin
       if (!probe_valid) probe_next[slot] = '0;
-      else if (allocate[slot]) probe_next[slot] = new_match ? new_lanes : '0;
+      else if (allocate[slot]) probe_next[slot] = {WB_LANES{new_match}};
       else if (slot_bank[slot] == probe_bank && slot_row[slot] == probe_row)
         probe_next[slot] = kept[slot];
       else probe_next[slot] = '0;

@@ -106,7 +106,8 @@ module bzd_dirarray_wbuf_chk
   end
 
   // Capacity. The issue hold leaves a free slot for every capture, and a
-  // capture fits the lanes of one record.
+  // capture fits the lanes of one record. The last slot is never taken,
+  // because only a read can stop a drain and S1 reads only with two free.
   a_capture_has_slot :
   assert property (@(posedge clk) disable iff (!rst_n) wr_go |-> slot_free != '0);
   a_capture_fits_lanes :
@@ -119,6 +120,8 @@ module bzd_dirarray_wbuf_chk
   assert property (@(posedge clk) disable iff (!rst_n) int'(free_records) == WB_DEPTH - $countones(
       slot_live
   ));
+  a_never_full :
+  assert property (@(posedge clk) disable iff (!rst_n) free_records != '0);
   a_free_matches_slots :
   assert property (@(posedge clk) disable iff (!rst_n) (slot_live ^ ~slot_free) == '0);
 
