@@ -74,23 +74,20 @@ build above on the same RTL.
 ========= ============== ========= ============== ============
 Unit      Module         Cells     Area (um2)     Flip-flops
 ========= ============== ========= ============== ============
-ingress   bzd_ingress       33,575        4,947.7        9,204
-dirarray  bzd_dirarray     398,128      235,086.1       87,228
-lookup    bzd_lookup        43,171        5,464.3        6,559
-tracker   bzd_tracker      118,538       16,659.9       21,067
-protocol  bzd_protocol      28,816        4,060.9        6,926
-evict     bzd_evict         33,781        4,513.2        5,392
-csr       bzd_csr            3,699          523.9          837
-total                      659,714      271,256.3      137,213
+ingress   bzd_ingress       33,542        4,899.0        9,204
+dirarray  bzd_dirarray     151,629      198,495.6       10,572
+lookup    bzd_lookup        42,034        5,380.2        6,559
+tracker   bzd_tracker      119,829       16,656.1       21,067
+protocol  bzd_protocol      28,665        4,052.2        6,926
+evict     bzd_evict         33,767        4,487.4        5,392
+csr       bzd_csr            3,781          526.5          837
+total                      413,255      234,497.4       60,557
 ========= ============== ========= ============== ============
 
-After a tracker now retires in the cycle of its last CompAck, the worst
-setup path by the layout estimate runs from the response-in event queue through
-acknowledgement screening to the tracker's free count (depth 56, +6 ps). The
-per-unit path tables below are from the run before that change.
-
 The dirarray area includes the macros, which take 176,671 um2 of the total.
-Standard cells take 94,403 um2.
+Standard cells take 57,826 um2, of which the dirarray has 21,825 um2. Most of
+the dirarray flip-flops hold the 40 lane entries of the write buffer and the
+codewords and syndromes that S2 registers for S3.
 
 =================================== ============ =====================
 Figure                              Value        Make target
@@ -98,12 +95,12 @@ Figure                              Value        Make target
 fakeram7_256x256 macros             64           ``synth``
 fakeregfile_128x64 macros           2            ``synth``
 Setup slack, layout estimate        +6 ps        ``synth``
-Worst hold slack, fast corner       +12.9 ps     ``synth``
-Shortest period, speed build        1,610 ps     ``synth`` (speed)
-Setup margin at 2,780 ps, speed     1,170 ps     ``synth`` (speed)
+Worst hold slack, fast corner       +14.3 ps     ``synth``
+Shortest period, speed build        1,603 ps     ``synth`` (speed)
+Setup margin at 2,780 ps, speed     1,177 ps     ``synth`` (speed)
 =================================== ============ =====================
 
-No path fails at 2.78 ns. Built for speed, the design reaches 1.61 ns by the
+No path fails at 2.78 ns. Built for speed, the design reaches 1.60 ns by the
 layout estimate, so every path has more than 1 ns of real margin at the slow
 corner before layout.
 
@@ -118,32 +115,31 @@ path into a unit can start in another.
 ========= ================================================ ====== ========= =========
 Unit      Worst path, balanced netlist                     Depth  Balanced  Speed
 ========= ================================================ ====== ========= =========
-ingress   response event queue, through acknowledgement    37     +188 ps   +1000 ps
-          screening in the tracker, to the write queue
-dirarray  retry-queue state in the tracker, through the    36     +341 ps   +764 ps
-          lookup's write record, to the write-buffer
-          history
-lookup    S5 record, through the bypass, the decision      37     +205 ps   +1044 ps
-          table and the victim choice, back to the S5
-          record (the S4 loop)
-tracker   tracker state, through the follow-up requests,   49     -331 ps   +968 ps
-          to the LLC follow-up arbiter
-protocol  tracker active map, through the free-tracker     50     -60 ps    +1071 ps
-          search and the S5 snoop message, to the snoop
-          queue
-evict     tracker active map, through the free-tracker     41     -308 ps   +1078 ps
-          search and the eviction record, to the pacer's
-          pending-block map
-csr       ``paddr``, through the write decode and the      38     -283 ps   +626 ps
+ingress   ``req_in_head``, through the request decode and  19     +370 ps   +790 ps
+          validation, to the Error queue
+dirarray  retry-queue state in the tracker, through the    33     +79 ps    +859 ps
+          issue choice and the S1 read, which blocks a
+          drain, to the write-buffer free count
+lookup    S4 record, through the bypass, the decision      36     +5 ps     +956 ps
+          table and the victim choice, to the S5 record
+          (the S4 loop)
+tracker   tracker active map, through the free-tracker     32     -349 ps   +710 ps
+          search, to the tracker records
+protocol  snoop queue count, through the snoop port, back  38     -47 ps    +1045 ps
+          to the count
+evict     pacing interval, through the pacer's due test    41     -334 ps   +938 ps
+          and the 64-way round-robin arbiter, to its
+          priority mask
+csr       ``paddr``, through the write decode and the      38     -242 ps   +676 ps
           error-count adder, to the error count
-outputs   ingress Error queue, through the response port,  27     +274 ps   +937 ps
-          to ``rsp_out_flit``
+outputs   snoop queue count, through the snoop port, to    30     +17 ps    +837 ps
+          ``snp_out_flit``
 ========= ================================================ ====== ========= =========
 
 The negative balanced figures are not misses. These paths are built as long
 chains to save area, because the layout estimate gives them time, and the
 ideal-clock timer loads their wide nets without the buffers that layout adds.
-The same units have 0.6 ns to 1.1 ns of margin in the speed build.
+The same units have 0.7 ns to 1.0 ns of margin in the speed build.
 
 The layout estimate lists the latest paths of each kind. In the balanced
 netlist these are the following.
@@ -151,26 +147,27 @@ netlist these are the following.
 =============================================== ======================= ====== =========
 Start                                           End                     Depth  Slack
 =============================================== ======================= ====== =========
-lookup S5 ``decided``                           lookup S5 ``touch``     37     +2.8 ps
-protocol response port lock                     ``rsp_out_flit``        31     +4.2 ps
-protocol snoop queue count                      ``snp_out_flit``        28     +9.0 ps
-lookup S5 ``decided``                           lookup S5 ``touch_way`` 36     +13.6 ps
-dirarray write-buffer head (bank 2)             way macro write data    15     +19.9 ps
-``rst_n``                                       ``pready``              3      +21.7 ps
-``rst_n``                                       ``rsp_out_flit``        7      +63.3 ps
-``paddr``                                       csr error count         38     +372.2 ps
+lookup S5 ``decided``                           lookup S5 ``touch``     36     +5.9 ps
+lookup S5 ``decided``                           lookup S5 ``touch_way`` 36     +8.2 ps
+ingress response event queue                    tracker free count      49     +13.4 ps
+ingress Error queue                             ``rsp_out_flit``        25     +66.6 ps
+``rst_n``                                       ``rsp_out_flit``        7      +132.4 ps
+``paddr``                                       csr error count         38     +363.7 ps
 =============================================== ======================= ====== =========
 
-In the speed build the snoop output sets the period (0 ps at 1,610 ps, from the
-snoop port's descriptor lock or from the paced BackInv offer of the evict unit
-to ``snp_out_flit``), followed by the S4 loop (+78 ps), the csr event counters
-from ``paddr`` (+171 ps) and the ready outputs from the reset (+263 ps and
-more).
+In the speed build the tracker free count sets the period (0 ps at 1,603 ps,
+from the response-in event queue through acknowledgement screening), followed
+by the response output from the ingress Error queue (+5.9 ps), the snoop output
+from the paced BackInv offer of the evict unit (+22.9 ps), the csr event
+counters from ``paddr`` (+180 ps) and the ready outputs from the reset
+(+318 ps and more).
 
-The worst hold path runs from a write-buffer slot through two cells to the
-write data of a way macro, whose hold time is 50 ps. It meets by 13.3 ps with
-ideal clocks. Layout must balance the clock to the macros against the
-write-buffer registers, and the hold repair of layout covers what remains.
+The worst hold path runs from the interrupt register to ``irq`` and meets by
+14.3 ps with ideal clocks. Inside the dirarray the worst hold path is a
+single cell between two lookup stage registers (+28.2 ps), so the write data
+of the way macros, whose hold time is 50 ps, meet by at least that much.
+Layout must still balance the clock to the macros against the write-buffer
+registers, and the hold repair of layout covers what remains.
 
 Paths for RTL work
 ------------------
@@ -187,9 +184,9 @@ across the die, which is where layout adds the most wire on a die of about
    and patched compare, the classification, the decision table in
    ``bzd_proto_decide``, the tracker shortage test, the victim choice in
    ``bzd_evict``, the new-way choice and the pseudo-LRU touch encoder, back to
-   the S5 record. Balanced +2.8 ps at depth 37, speed +78 ps at 1,610 ps. The
-   loop runs from lookup (13 cells) into protocol (11), back into lookup, into
-   evict and back into lookup (10). Fixes:
+   the S5 record. Balanced +5.9 ps at depth 36 by the layout estimate, and
+   not among the latest paths of the speed build. The loop runs from lookup
+   into protocol, back into lookup, into evict and back into lookup. Fixes:
 
    * Evaluate the decision table in parallel on the S3 entries and on the
      entries that the two previous decisions wrote, for each of the four
@@ -209,8 +206,9 @@ across the die, which is where layout adds the most wire on a die of about
    queue count or the paced BackInv offer of the evict pacer, through the
    round-robin grant, the descriptor select, the lowest-target search over the
    128-bit target map, the target encoder, the header build and the credit
-   test, to ``snp_out_flit``. Balanced +9.0 ps at depth 28, and it sets the
-   period of the speed build. The output delay leaves 75% of the cycle for
+   test, to ``snp_out_flit``. Balanced +17 ps by ideal clocks at depth 30,
+   and +22.9 ps from the paced BackInv offer in the speed build. The output
+   delay leaves 75% of the cycle for
    this path. To fix it, keep the next target of the granted descriptor registered
    (one-hot and encoded), updated at each send from the remaining targets,
    and register the port outputs. An output register adds one cycle to the
@@ -218,33 +216,35 @@ across the die, which is where layout adds the most wire on a die of about
 
 #. Response output port (protocol). From the port's descriptor lock and the
    ingress Error queue, through the round-robin choice among decisions,
-   follow-ups and Errors, to ``rsp_out_flit``. Balanced +4.2 ps at depth 31.
+   follow-ups and Errors, to ``rsp_out_flit``. Balanced +66.6 ps at depth 25
+   by the layout estimate, and +5.9 ps in the speed build.
    As for the snoop port, arbitrate from registered non-empty flags and
    register the port outputs.
 
-#. Write-buffer drain to the way macros (dirarray). From the head pointer of a
-   bank's write buffer through the slot select to the write data of the 16
-   macros of that bank. Balanced +19.9 ps at depth 15. By ideal clocks the
-   path has 1,070 ps, so the estimate's time goes into the wires from one
-   buffer to macros spread over the die. To fix it, keep the head pointer one-hot,
-   and register the selected record once per group of ways beside their
-   macros. The macro then writes one cycle after the record leaves the
-   buffer, so the write-buffer history must hold the record for one cycle
-   more.
+#. Write-buffer drain to the way macros (dirarray). From the registered
+   drain pick of a bank, through the record select and the lane-to-way
+   select, to the write data of the 16 macros of that bank (15 cells). In the
+   balanced netlist above it is not among the latest paths of the layout
+   estimate, and its time goes mostly into the wires from the buffer to
+   macros spread over the die. If layout makes it critical, register the
+   selected record once per group of ways beside their macros. The macro then
+   writes one cycle after the record leaves the buffer, so its slot must stay
+   free of new captures, and selectable by the patch, for one cycle more.
 
 #. Free-tracker search into the S5 payloads (tracker, lookup, evict,
    protocol). From the tracker active map through the search for the first two
    free trackers (``alloc_tid``), the eviction record of the lookup and the
    snoop message, to the pacer's pending-block map (decoded by tracker id) and
-   to the snoop queue. Balanced -308 ps and -60 ps by ideal clocks at depths 41
-   and 50. To fix it, register the next two free tracker ids one cycle ahead, and
+   to the snoop queue. In the balanced netlist the search reaches the tracker
+   records at -349 ps by ideal clocks (depth 32). To fix it, register the next two free tracker ids one cycle ahead, and
    remove the ids that an allocation takes in the same cycle with a one-hot
    mask, so S5 reads registers.
 
 #. Tracker follow-up and retire arbiters (tracker). From tracker state through
    the follow-up and retire request vectors into the 64-way round-robin
-   arbiters, whose grant feeds a 64-bit subtraction for the next mask.
-   Balanced -331 ps by ideal clocks at depth 49. To fix it, register the request
+   arbiters, whose grant feeds a 64-bit subtraction for the next mask. The
+   same arbiter in the BackInv pacer is the worst path of the evict unit,
+   -334 ps by ideal clocks at depth 41. To fix it, register the request
    vectors, and build the 64-way arbiter in ``bzd_arb_rr`` as eight groups of
    eight with a one-hot group select and a prefix-OR mask update. The change
    to ``bzd_arb_rr`` also shortens the 64-way arbiter of the BackInv pacer. A
@@ -254,8 +254,8 @@ across the die, which is where layout adds the most wire on a die of about
 #. APB writes into the counters and error log (csr). From ``paddr`` through the
    register decode, the clear select in front of the 32-bit add, the add of
    the arrivals and the saturation, to the error count and the event
-   counters. Balanced -283 ps by ideal clocks at depth 38, estimate +372 ps,
-   speed +171 ps at 1,610 ps. To fix it, compute the sum from the register alone and
+   counters. Balanced -242 ps by ideal clocks at depth 38, estimate +363.7 ps,
+   speed +180 ps at 1,603 ps. To fix it, compute the sum from the register alone and
    apply the clear in the final select (the arrivals when cleared, else the
    saturated sum), and decode ``paddr`` in the APB setup phase into a
    registered one-hot select for the access phase.
@@ -270,9 +270,9 @@ across the die, which is where layout adds the most wire on a die of about
 
 The reset to ``pready`` and the other ready outputs (3 to 7 cells) also runs
 from an input to an output. It is kept combinational on purpose, since no port
-may accept a transfer in the first cycle of reset. Its +21.7 ps in the balanced
-netlist comes from area recovery on three cells, and the speed build gives it
-more than 260 ps.
+may accept a transfer in the first cycle of reset. Its worst in the balanced
+netlist is +132.4 ps (to ``rsp_out_flit``, 7 cells), and the speed build gives
+it more than 310 ps.
 
 The SECDED trees of the directory array, the tracker and retry-queue search,
 and acknowledgement screening from ``rsp_in`` to the ack accept need no work.
