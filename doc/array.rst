@@ -155,9 +155,13 @@ depth, and it needs three free slots at each issue. In the lookup testbench
 such a stream runs at 0.56 lookups per cycle and brings the buffer down to two
 free slots.
 
-Note that the buffer never fills. The capture that would take its last slot
-needs a cycle in which the bank of every buffered record is read, so that
-nothing drains, and S1 issues a read only while at least two slots are free.
+Note that at least two slots are always free, so the buffer never holds more
+than eight records. A capture can take the second-last free slot only in a
+cycle in which S1 reads the bank of every buffered record, so that nothing
+drains. The hold allows that read only while S2 to S4 are empty, and the three
+cycles before it, which had no read, drained more records than the lookups in
+flight could capture. The two slots are still part of the count that the hold
+compares, so they set how early a lookup may issue.
 
 Patch
 -----
@@ -241,7 +245,7 @@ Assertions
 
 ``bzd_dirarray_chk`` and ``bzd_dirarray_wbuf_chk`` are bound to the array and
 to its write buffer. They check that every capture finds a free slot and fits
-the lanes of one record, that the buffer never fills, that the free count matches the live slots, that a set
+the lanes of one record, that two slots always stay free, that the free count matches the live slots, that a set
 and way are held by at most one lane, that each bank drains its oldest record,
 that no macro is read and written in one cycle and no bank drains while S1
 reads it, that the walk lasts 256 cycles and nothing is offered during it, and

@@ -106,8 +106,10 @@ module bzd_dirarray_wbuf_chk
   end
 
   // Capacity. The issue hold leaves a free slot for every capture, and a
-  // capture fits the lanes of one record. The last slot is never taken,
-  // because only a read can stop a drain and S1 reads only with two free.
+  // capture fits the lanes of one record. Two slots always stay free: taking
+  // the second-last needs a read that stops every drain, which S1 allows only
+  // with S2 to S4 empty, and the three cycles before it drained more than the
+  // lookups of that time captured.
   a_capture_has_slot :
   assert property (@(posedge clk) disable iff (!rst_n) wr_go |-> slot_free != '0);
   a_capture_fits_lanes :
@@ -120,8 +122,8 @@ module bzd_dirarray_wbuf_chk
   assert property (@(posedge clk) disable iff (!rst_n) int'(free_records) == WB_DEPTH - $countones(
       slot_live
   ));
-  a_never_full :
-  assert property (@(posedge clk) disable iff (!rst_n) free_records != '0);
+  a_two_slots_free :
+  assert property (@(posedge clk) disable iff (!rst_n) free_records >= WB_CNT_W'(2));
   a_free_matches_slots :
   assert property (@(posedge clk) disable iff (!rst_n) (slot_live ^ ~slot_free) == '0);
 
