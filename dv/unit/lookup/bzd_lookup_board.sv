@@ -133,6 +133,7 @@ package bzd_lookup_board_pkg;
     int stat_full_sets;
     int min_wb_free;
     int write_hold_cycles;
+    int expected_array_events;
 
     function new(bit [HOME_W-1:0] home_id, bit [RLOG_W-1:0] region_log, bit hashed, bit lazy_merge);
       home = home_id;
@@ -152,6 +153,7 @@ package bzd_lookup_board_pkg;
       stat_full_sets = 0;
       min_wb_free = WB_DEPTH;
       write_hold_cycles = 0;
+      expected_array_events = 0;
       foreach (stat_parks_by_kind[k]) stat_parks_by_kind[k] = 0;
       for (int set = 0; set < NUM_SETS; set++) begin
         for (int way = 0; way < NUM_WAYS; way++) begin
@@ -967,7 +969,11 @@ package bzd_lookup_board_pkg;
           dir.stat_decided,
           stat_parks
           ));
-      check(ev_totals["array"] == 0, "the array reports ECC events without any error injected");
+      check(ev_totals["array"] == expected_array_events, $sformatf(
+            "the array reports %0d ECC events and log records, expected %0d",
+            ev_totals["array"],
+            expected_array_events
+            ));
       check(ev_totals["evict"] == 0, "the eviction unit counts events");
       $display(
           "parks by wait kind: tracker %0d, set %0d, free %0d, none %0d; full-set decisions %0d; paced BackInvs %0d",

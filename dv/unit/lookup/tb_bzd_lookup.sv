@@ -251,6 +251,7 @@ module tb_bzd_lookup;
   // Count rewrites of buffered ways and the fewest free write records
   int wbuf_rewrites = 0;
   int wbuf_fewest_free = WB_DEPTH;
+  int wbuf_hold_cycles = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -298,11 +299,13 @@ module tb_bzd_lookup;
     rst_n = 1'b1;
     wait_init();
     run_test(test_name);
-    $display("write buffer: %0d rewrites of buffered ways, %0d cycles held for write records, fewest free records %0d",
-             wbuf_rewrites, board.write_hold_cycles, wbuf_fewest_free);
+    wbuf_hold_cycles += board.write_hold_cycles;
+    $display(
+        "write buffer: %0d rewrites of buffered ways, %0d cycles held for write records, fewest free records %0d",
+        wbuf_rewrites, wbuf_hold_cycles, wbuf_fewest_free);
     if (test_name != "random") begin
       check(wbuf_rewrites > 0, "no capture rewrote a buffered way");
-      check(board.write_hold_cycles > 0, "the write buffer never held an issue");
+      check(wbuf_hold_cycles > 0, "the write buffer never held an issue");
     end
     errors += board.errors + board.stub.errors;
     $display("lookup testbench: %0d checks, %0d errors", board.checks + checks, errors);

@@ -268,6 +268,53 @@ task automatic case_retry_queue_hold();
   settle();
 endtask
 
+// Two corrected ways in one set. A lookup offers one corrected way for
+// write-back, so the lower way is written back by the first lookup and the
+// other by the next one. The final read-back compares the raw macro bits.
+localparam int CORRECTED_BANK = 2;
+localparam int CORRECTED_ROW = 200;
+localparam int CORRECTED_BIT = 150;
+
+task automatic record_set_writes(bit [SET_W-1:0] set, bzd_req_t r,
+                                 output bit [NUM_WAYS-1:0] written);
+  int waited = 0;
+  written = '0;
+  push_request(r, cycle + 1);
+  while (!(issue_cycle_of.exists(
+      r
+  ) && cycle > issue_cycle_of[r] + 8) && waited < 200) begin
+    @(negedge clk);
+    #4;
+    if (arr.wr_valid && arr.wr_set == set) written = written | arr.wr_mask;
+    waited++;
+  end
+  check(issue_cycle_of.exists(r), $sformatf("%s never issued", req_text(r)));
+  settle();
+endtask
+
+task automatic case_corrected_ways();
+  bit [SET_W-1:0] set = bank_set(CORRECTED_BANK, CORRECTED_ROW);
+  bit [NUM_WAYS-1:0] first_writes;
+  bit [NUM_WAYS-1:0] second_writes;
+  fill_set(set, 0, 2, 60);
+  while (arr.wb_free[0] != WB_CNT_W'(WB_DEPTH)) @(negedge clk);
+  u_dirarray.gen_way[0].u_way.gen_bank[CORRECTED_BANK].u_ram.gen_macro.gen_row[0].gen_column[0].u_macro.inject_flip(
+      CORRECTED_ROW, CORRECTED_BIT);
+  u_dirarray.gen_way[1].u_way.gen_bank[CORRECTED_BANK].u_ram.gen_macro.gen_row[0].gen_column[0].u_macro.inject_flip(
+      CORRECTED_ROW, CORRECTED_BIT);
+  $display("cycle %0d: corrected errors in ways 0 and 1 of set %0d", cycle, set);
+
+  // Each lookup counts one corrected event and one log record
+  board.expected_array_events += 4;
+  record_set_writes(set, make_req(OP_GETS, 62, block_addr(set, 2, 0)), first_writes);
+  record_set_writes(set, make_req(OP_GETS, 63, block_addr(set, 3, 0)), second_writes);
+  $display("cycle %0d: ways written by the two lookups: %b, %b", cycle, first_writes,
+           second_writes);
+  check(first_writes[0] && !first_writes[1], $sformatf(
+        "first lookup wrote ways %b, expected way 0 and not way 1", first_writes));
+  check(second_writes[1], $sformatf("second lookup wrote ways %b, expected way 1", second_writes));
+endtask
+
 // Wait until the request queue is empty and nothing is in the pipeline
 task automatic wait_quiet_issue();
   int waited = 0;
@@ -427,6 +474,7 @@ task automatic reset_into_mode(bit [RLOG_W-1:0] rlog, bit hash, bit lazy);
   request_queue.delete();
   errors += board.errors + board.stub.errors;
   checks += board.checks;
+  wbuf_hold_cycles += board.write_hold_cycles;
   mode_rlog = rlog;
   mode_hash = hash;
   mode_lazy = lazy;
@@ -457,6 +505,7 @@ task automatic run_hazards();
   $display("cycle %0d: issue rates and holds", cycle);
   case_rates();
   case_retry_queue_hold();
+  case_corrected_ways();
 endtask
 
 // Parts of a run: 0 hazard cases, 1 random traffic, 2 traffic cut by a reset and then random
