@@ -101,7 +101,8 @@ srch.park_*        S5      Park into the retry queue. A retried lookup re-parks 
                            active, or when the condition is WAIT_NONE.
 srch.done_*        S5      A retried lookup was decided, its entry is freed.
 srch.rq_*          S1      The oldest ready entry. ``rq_ready`` when S1 issues it.
-vic.pre_*          S3      Fold candidates of each way, from the S3 entries.
+vic.pre_*          S3      Fold candidates of each way, from the S3 entries patched with
+                           the decision in S5.
 vic.ch_*           S4      Way choice for a decision that needs a new entry. ``ch_evict``
                            is high for any valid victim, so a fold is
                            ``ch_evict && ch_fold`` and an eviction ``ch_evict && !ch_fold``.
@@ -126,8 +127,9 @@ The five rules of the architecture are implemented as follows.
 2. Decision bypass. The lookup keeps the full entries written by the decision
    in S5 and by the decision that left S5 in the previous cycle. At S4 a lookup
    to the same set takes those entries for the ways they wrote and recomputes
-   the compare results of those ways. Fold candidates of changed ways are
-   dropped, so such a victim is evicted instead of folded.
+   the compare results of those ways. Fold candidates are found at S3 on the
+   entries patched with the older of the two decisions. At S4 a candidate is
+   dropped only when the younger decision replaced or emptied its target.
 3. Lock broadcast. Every allocation and park at S5 is compared with the
    lookups in S2 to S4 (block equal, or region equal for region locks and for
    parks). A match marks the younger lookup as a conflict that waits on the new

@@ -109,12 +109,19 @@ A decision that needs a new entry takes, in this order, the hit region entry
 that it empties, the first invalid way, or the victim chosen by ``bzd_evict``.
 For the victim choice the lookup marks as locked the ways of the search, of the
 captured allocations, of the allocation in S5 and of uncorrectable errors. It
-marks as touched the hit way and every way that the decision in S5 writes to the
-set, which covers every way the lookup itself writes. A fold candidate is
-dropped when the victim, or its target, was changed by one of the two bypassed
-decisions, or when the target is touched, locked or in error. A victim is
-evicted when ``bzd_evict`` reports ``ch_evict`` without ``ch_fold``, and folded
-when it reports ``ch_fold``.
+marks as touched only the ways that it hits after the bypass. A way that an
+older decision has just written can still be the victim, because the lookup
+sees its new entry and the eviction is built from that entry.
+
+Folds are judged on the patched entries. S3 searches the fold candidates on the
+entries that it has patched with the decision then in S5, so every EM block
+entry knows the region entry of its owner and region, if there is one. At S4 a
+candidate is dropped when the decision now in S5 replaced its target with a new
+entry or emptied it. A target that this decision extended, folded into or
+cleared a bit of keeps its owner and region, so it still takes the fold.
+``bzd_evict`` drops the fold when the target is locked, in error or hit by the
+lookup itself. A victim is evicted when ``bzd_evict`` reports ``ch_evict``
+without ``ch_fold``, and folded when it reports ``ch_fold``.
 
 A decision needs one tracker for a GetS, GetM or Upgrade and one more for an
 eviction that is not a fold. It parks with ``WAIT_FREE`` when ``free_count``,

@@ -32,6 +32,7 @@ module bzd_lookup
   // Interface arrays in packed form
   logic [NUM_BANKS-1:0][WB_CNT_W-1:0] wb_free;
   bzd_entry_t [NUM_WAYS-1:0] array_entry;
+  bzd_entry_t [NUM_WAYS-1:0] patched_entry;
   logic [NUM_WAYS-1:0][1:0] array_ecc;
   bzd_lkp_cmp_t [NUM_WAYS-1:0] array_cmp;
   logic [NUM_WAYS-1:0][WAY_W-1:0] pre_fold_way;
@@ -40,7 +41,6 @@ module bzd_lookup
 
   // S4 results
   bzd_entry_t [NUM_WAYS-1:0] view;
-  logic [NUM_WAYS-1:0] written;
   logic [NUM_WAYS-1:0] ue;
   logic [NUM_WAYS-1:0] corr;
   logic [PLRU_W-1:0] plru;
@@ -88,7 +88,7 @@ module bzd_lookup
       array_cmp[way].reg_bit = arr.s3_reg_bit[way];
       array_cmp[way].reg_own = arr.s3_reg_own[way];
       pre_fold_way[way] = vic.pre_fold_way[way];
-      vic.pre_entry[way] = arr.s3_entry[way];
+      vic.pre_entry[way] = patched_entry[way];
       vic.ch_fold_way[way] = ch_fold_way[way];
       arr.wr_entry[way] = wr_entry[way];
     end
@@ -178,6 +178,7 @@ module bzd_lookup
       .fold_way(pre_fold_way),
       .s3_valid(s3_valid),
       .s3_retried(s3_retried),
+      .s3_entry(patched_entry),
       .s4(s4)
   );
 
@@ -191,7 +192,6 @@ module bzd_lookup
       .commit_plru_valid(arr.plru_wr_valid),
       .commit_plru(arr.plru_wr_bits),
       .view(view),
-      .written(written),
       .ue(ue),
       .corr(corr),
       .plru(plru),
@@ -213,7 +213,6 @@ module bzd_lookup
       .lazy(ctl.lazy),
       .s4(s4),
       .view(view),
-      .written(written),
       .ue(ue),
       .corr(corr),
       .plru(plru),

@@ -17,7 +17,6 @@ module bzd_lookup_bypass
     input logic commit_plru_valid,
     input logic [PLRU_W-1:0] commit_plru,
     output bzd_entry_t [NUM_WAYS-1:0] view,
-    output logic [NUM_WAYS-1:0] written,
     output logic [NUM_WAYS-1:0] ue,
     output logic [NUM_WAYS-1:0] corr,
     output logic [PLRU_W-1:0] plru,
@@ -32,6 +31,7 @@ module bzd_lookup_bypass
 );
 
   logic ahead_decided;
+  logic [NUM_WAYS-1:0] written;
   bzd_lkp_cmp_t [NUM_WAYS-1:0] cmp;
   logic [NUM_WAYS-1:0] sel_new;
   logic [NUM_WAYS-1:0] sel_mod;

@@ -13,7 +13,6 @@ module bzd_lookup_decide
     input bzd_lkp_s4_t s4,
     /* verilator lint_on UNUSEDSIGNAL */
     input bzd_entry_t [NUM_WAYS-1:0] view,
-    input logic [NUM_WAYS-1:0] written,
     input logic [NUM_WAYS-1:0] ue,
     input logic [NUM_WAYS-1:0] corr,
     input logic [PLRU_W-1:0] plru,
@@ -47,7 +46,6 @@ module bzd_lookup_decide
 
   logic [NUM_WAYS-1:0] pre_blk_hit;
   logic [NUM_WAYS-1:0] pre_reg_match;
-  logic [NUM_WAYS-1:0] pre_hit;
   logic ahead_decided;
   logic hit_alloc_req;
   logic hit_alloc_evict;
@@ -64,7 +62,7 @@ module bzd_lookup_decide
   logic [NUM_WAYS-1:0] first_invalid;
   logic [NUM_WAYS-1:0] locked;
   logic [NUM_WAYS-1:0] touched;
-  logic [NUM_WAYS-1:0] changed;
+  logic [NUM_WAYS-1:0] replaced;
   logic [NUM_WAYS-1:0] fold_ok;
   logic use_victim;
   logic found_victim;
@@ -99,7 +97,6 @@ module bzd_lookup_decide
     for (int way = 0; way < NUM_WAYS; way++) begin
       pre_blk_hit[way]   = s4.cmp[way].blk_hit;
       pre_reg_match[way] = s4.cmp[way].reg_match;
-      pre_hit[way]       = s4.cmp[way].blk_hit || s4.cmp[way].reg_bit;
     end
   end
 
@@ -153,17 +150,20 @@ module bzd_lookup_decide
   assign invalid = ~valid_ways & ~ue;
   assign first_invalid = invalid & (~invalid + 1'b1);
 
-  // Victim choice inputs. Touched covers the hit way before and after the bypass.
-  assign locked = s4.way_lock | ahead_locks | ue;
-  assign touched = pre_hit | written;
-  assign changed = s4.changed | written;
+  // Victim choice inputs. Only the hit ways are touched, since the way choice and the
+  // write record already see the patched entries of the decision in S5.
+  assign locked  = s4.way_lock | ahead_locks | ue;
+  assign touched = hit_way;
+
+  // Fold targets that the decision in S5 replaced with a new entry or emptied. A target that it
+  // extended, folded into or cleared a bit of keeps its owner and region, so it still takes the
+  // fold. S3 already judged the candidates on the entries of the decision before that one.
+  assign replaced = ahead_decided ?
+      (s5.new_way | (s5.mod_entry.key.valid ? '0 : s5.mod_way)) : '0;
 
   always_comb begin
     for (int way = 0; way < NUM_WAYS; way++) begin
-      logic [WAY_W-1:0] target;
-      target = s4.fold_way[way];
-      fold_ok[way] = lazy && s4.fold_ok[way] && !changed[way] && !ue[way]
-          && !changed[target] && !touched[target] && !locked[target] && !ue[target];
+      fold_ok[way] = lazy && s4.fold_ok[way] && !ue[way] && !replaced[s4.fold_way[way]];
     end
   end
 

@@ -55,7 +55,6 @@ package bzd_lookup_pkg;
     bzd_lkp_cmp_t [NUM_WAYS-1:0] cmp;
     logic [NUM_WAYS-1:0] ue;
     logic [NUM_WAYS-1:0] corr;
-    logic [NUM_WAYS-1:0] changed;
     logic [PLRU_W-1:0] plru;
     logic [NUM_WAYS-1:0] fold_ok;
     logic [NUM_WAYS-1:0][WAY_W-1:0] fold_way;

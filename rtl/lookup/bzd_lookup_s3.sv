@@ -31,6 +31,7 @@ module bzd_lookup_s3
     input logic [NUM_WAYS-1:0][WAY_W-1:0] fold_way,
     output logic s3_valid,
     output logic s3_retried,
+    output bzd_entry_t [NUM_WAYS-1:0] s3_entry,
     output bzd_lkp_s4_t s4
 );
 
@@ -119,6 +120,8 @@ module bzd_lookup_s3
     end
   end
 
+  assign s3_entry = entry;
+
   // Track pseudo-LRU writes made after the S1 read, which the array does not forward
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -151,7 +154,6 @@ module bzd_lookup_s3
     s4_next.cmp = cmp;
     s4_next.ue = ue;
     s4_next.corr = corr;
-    s4_next.changed = patched;
     s4_next.plru = plru;
     s4_next.fold_ok = fold_ok;
     s4_next.fold_way = fold_way;

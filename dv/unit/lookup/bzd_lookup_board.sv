@@ -105,9 +105,8 @@ package bzd_lookup_board_pkg;
     decision_t decisions[$];
     int issue_count;
 
-    // Array shadow built from the write records, with the cycle of each way's last write
+    // Array shadow built from the write records
     bzd_entry_t shadow[NUM_SETS][NUM_WAYS];
-    int shadow_cycle[NUM_SETS][NUM_WAYS];
 
     // Search results waiting for their S3 cycle
     bit result_valid[int];
@@ -132,6 +131,7 @@ package bzd_lookup_board_pkg;
     int stat_parks_by_kind[4];
     int stat_full_sets;
     int min_wb_free;
+    int injected;
 
     function new(bit [HOME_W-1:0] home_id, bit [RLOG_W-1:0] region_log, bit hashed, bit lazy_merge);
       home = home_id;
@@ -149,13 +149,11 @@ package bzd_lookup_board_pkg;
       stat_fold = 0;
       stat_parks = 0;
       stat_full_sets = 0;
+      injected = 0;
       min_wb_free = WB_DEPTH;
       foreach (stat_parks_by_kind[k]) stat_parks_by_kind[k] = 0;
       for (int set = 0; set < NUM_SETS; set++) begin
-        for (int way = 0; way < NUM_WAYS; way++) begin
-          shadow[set][way] = '0;
-          shadow_cycle[set][way] = -10;
-        end
+        for (int way = 0; way < NUM_WAYS; way++) shadow[set][way] = '0;
       end
     endfunction
 
@@ -392,10 +390,7 @@ package bzd_lookup_board_pkg;
       check(s.wr_set == set, $sformatf(
             "write record for set %0d, decision in set %0d", s.wr_set, set));
       for (int way = 0; way < NUM_WAYS; way++) begin
-        if (s.wr_mask[way]) begin
-          shadow[s.wr_set][way] = s.wr_entry[way];
-          shadow_cycle[s.wr_set][way] = cycle;
-        end
+        if (s.wr_mask[way]) shadow[s.wr_set][way] = s.wr_entry[way];
       end
     endfunction
 
@@ -586,7 +581,6 @@ package bzd_lookup_board_pkg;
         int target;
         int target_way = -1;
         bit fold_possible;
-        bit recently_changed;
         check(need_victim, $sformatf(
               "%s takes a victim with a free way or no new entry", req_text(t.req)));
         if (t.victim_region) victim = region_entry(t.victim_addr, t.victim_owner, t.victim_mask);
@@ -614,15 +608,13 @@ package bzd_lookup_board_pkg;
           fold_possible = target >= 0 && target_way >= 0 &&
               !stub.locked_between(set, target_way, cycle - 3, cycle);
           foreach (o.touched[k]) if (o.touched[k] == target) fold_possible = 0;
-          recently_changed = (way >= 0 && shadow_cycle[set][way] >= cycle - 2) ||
-                           (target_way >= 0 && shadow_cycle[set][target_way] >= cycle - 2);
           if (t.fold) begin
             stat_fold++;
             check(fold_possible, $sformatf("fold of %s is not allowed", entry_text(victim)));
             if (target >= 0) dir.fold(set, target, victim.base);
           end else begin
             stat_evict++;
-            check(!fold_possible || recently_changed, $sformatf(
+            check(!fold_possible, $sformatf(
                   "%s evicted where it should fold", entry_text(victim)));
             expect_evict_tracker = 1;
             evict_expect.addr = victim.base;
@@ -863,7 +855,8 @@ package bzd_lookup_board_pkg;
       ev_totals["demotion"] += int'(s.ev_lookup.demotion);
       ev_totals["merge"] += int'(s.ev_lookup.merge);
       ev_totals["stale"] += int'(s.ev_lookup.stale);
-      ev_totals["array"] += int'(s.ev_array.corrected) + int'(s.ev_array.uncorrectable) + int'(s.array_log_valid);
+      ev_totals["corrected"] += int'(s.ev_array.corrected);
+      ev_totals["array"] += int'(s.ev_array.uncorrectable) + int'(s.array_log_valid);
       ev_totals["evict"] += int'(s.ev_evict.lookup) + int'(s.ev_evict.merge) + int'(s.ev_evict.dir_inv) +
                           int'(s.evict_log_valid);
       if (s.lookup_log_valid) begin
@@ -964,7 +957,11 @@ package bzd_lookup_board_pkg;
           dir.stat_decided,
           stat_parks
           ));
-      check(ev_totals["array"] == 0, "the array reports ECC events without any error injected");
+      check(ev_totals["corrected"] >= injected && ev_totals["corrected"] <= 3 * injected, $sformatf(
+            "%0d corrected errors counted for %0d injected", ev_totals["corrected"], injected));
+      check(ev_totals["array"] == int'(injected > 0) * ev_totals["corrected"], $sformatf(
+            "the array reports %0d other ECC events and log records for %0d corrected errors",
+            ev_totals["array"], ev_totals["corrected"]));
       check(ev_totals["evict"] == 0, "the eviction unit counts events");
       $display(
           "parks by wait kind: tracker %0d, set %0d, free %0d, none %0d; full-set decisions %0d; paced BackInvs %0d",

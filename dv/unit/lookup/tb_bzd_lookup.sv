@@ -262,6 +262,23 @@ module tb_bzd_lookup;
     end
   end
 
+  event inject_now;
+  int inject_way;
+  int inject_bank;
+  int inject_row;
+  int inject_bit;
+
+  // Flip one stored bit of a way macro
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : gen_inject_way
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_inject_bank
+      always @(inject_now) begin
+        if (inject_way == way && inject_bank == bank)
+          u_dirarray.gen_way[way].u_way.gen_bank[bank].u_ram.gen_macro.gen_row[0].gen_column[0].u_macro.inject_flip(
+              inject_row, inject_bit);
+      end
+    end
+  end
+
   `include "tb_bzd_lookup_cases.svh"
 
   // Run the selected test and report

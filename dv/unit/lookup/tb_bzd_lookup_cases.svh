@@ -180,6 +180,90 @@ task automatic case_fold_then_lookup(int gap, bit [SET_W-1:0] set);
   settle();
 endtask
 
+// Region entry {3} with blocks 1 to 3 and EM{3} block entries at the given indices of the same
+// region, the rest of the set locked, and the region entry touched last
+task automatic fold_set(bit [SET_W-1:0] set, int blocks[$]);
+  send(make_req(OP_GETS, 3, block_addr(set, 0, 1)));
+  settle();
+  foreach (blocks[k]) begin
+    send(make_req(OP_GETS, 1, block_addr(set, 0, blocks[k])));
+    settle();
+    send(make_req(OP_GETS, 2, block_addr(set, 0, blocks[k])));
+    settle();
+    send(make_req(OP_GETM, 3, block_addr(set, 0, blocks[k])));
+    settle();
+  end
+  send(make_req(OP_GETS, 3, block_addr(set, 0, 2)));
+  settle();
+  fill_set(set, 1, NUM_WAYS - 1 - blocks.size(), 10);
+  lock_regions(set, 1, NUM_WAYS - 1 - blocks.size(), 10);
+  send(make_req(OP_GETS, 3, block_addr(set, 0, 3)));
+  wait_quiet();
+  foreach (board.stub.trk[i])
+    if (board.stub.trk[i].active && board.stub.trk[i].data.addr == block_addr(set, 0, 3))
+      board.stub.trk[i].retire_cycle = cycle + 1;
+  repeat (4) @(negedge clk);
+endtask
+
+function automatic string fold_outcome(decision_t d);
+  if (d.cycle < 0) return "was not traced";
+  if (d.parked) return "parked";
+  if (d.fold) return $sformatf("folded %h", d.victim);
+  if (d.evict) return $sformatf("evicted %h", d.victim);
+  return "took no victim";
+endfunction
+
+// Flip a sharer bit in the body of the block entry EM{3} at `index`, which the next lookup of
+// the set corrects and writes back
+task automatic inject_body_error(bit [SET_W-1:0] set, int index);
+  bit [7:0] row = set[9:2];
+  ref_entry_t victim = block_entry(block_addr(set, 0, index), 1'b1, NUM_CORES'(1) << 3);
+  inject_way = board.shadow_way(set, victim);
+  check(inject_way >= 0, $sformatf("no way holds %s", entry_text(victim)));
+  inject_bank = int'(set[1:0] ^ row[1:0] ^ row[3:2] ^ row[5:4] ^ row[7:6]);
+  inject_row = int'(row);
+  inject_bit = 68 + 100;
+  ->inject_now;
+  #1;
+  board.injected++;
+endtask
+
+// A decision one or two cycles ahead of a miss changes the fold target or the victim of the miss.
+// The miss must still fold its victim, an EM block of the target's owner, and send no BackInv.
+//   put: the owner's PutE clears another block of the target region entry
+//   fold: an earlier miss folds another block of the owner into the same target
+//   ecc: a stale Put of the set writes the victim back after a corrected error
+task automatic case_fold_after_change(int gap, bit [SET_W-1:0] set, string kind);
+  bzd_req_t first;
+  bzd_req_t miss = make_req(OP_GETS, 41, block_addr(set, 21, 0));
+  decision_t d;
+  int blocks[$];
+  if (mode_rlog == 0 || !mode_lazy) return;
+  blocks = (kind == "fold") ? '{0, 4} : '{0};
+  fold_set(set, blocks);
+  case (kind)
+    "put": first = make_req(OP_PUTE, 3, block_addr(set, 0, 1));
+    "fold": first = make_req(OP_GETS, 40, block_addr(set, 20, 0));
+    default: begin
+      first = make_req(OP_PUTS, 60, block_addr(set, 0, 6));
+      inject_body_error(set, 0);
+    end
+  endcase
+
+  send_pair(first, miss, gap, {"fold after ", kind});
+  if (kind == "fold") begin
+    d = first_decision_of(first);
+    check(d.cycle >= 0 && !d.parked && d.fold, $sformatf(
+          "fold after fold at gap %0d not reached: the first miss %s", gap, fold_outcome(d)));
+  end
+  d = first_decision_of(miss);
+  check(d.cycle >= 0 && !d.parked && d.fold && !d.evict && d.victim inside {
+        block_addr(set, 0, 0), block_addr(set, 0, 4)}, $sformatf(
+        "fold after %s at gap %0d: the miss %s, expected a fold of an EM{3} block", kind, gap,
+        fold_outcome(d)));
+  settle();
+endtask
+
 task automatic case_miss_then_miss(int gap, bit [SET_W-1:0] set);
   bzd_req_t  first = make_req(OP_GETS, 40, block_addr(set, 20, 0));
   bzd_req_t  second = make_req(OP_GETS, 41, block_addr(set, 21, 0));
@@ -453,6 +537,11 @@ task automatic run_hazards();
     case_getm_then_gets(gap, SET_W'(16 * gap + 3));
     case_fold_then_lookup(gap, SET_W'(16 * gap + 4));
     case_miss_then_miss(gap, SET_W'(16 * gap + 5));
+    if (gap <= 2) begin
+      case_fold_after_change(gap, SET_W'(16 * gap + 6), "put");
+      case_fold_after_change(gap, SET_W'(16 * gap + 7), "fold");
+      case_fold_after_change(gap, SET_W'(16 * gap + 8), "ecc");
+    end
   end
   $display("cycle %0d: issue rates and holds", cycle);
   case_rates();
