@@ -21,6 +21,7 @@ interface bzd_search_if;
 
   // Live tracker pool state
   logic [TRK_CNT_W-1:0] free_count;
+  logic retiring;
   logic [TRK_W-1:0] alloc_tid[2];
   logic [GEN_W-1:0] alloc_gen[2];
 
@@ -48,6 +49,7 @@ interface bzd_search_if;
   // Retry queue state for the issue hold
   logic [RQ_CNT_W-1:0] rq_free;
   logic rq_hold_new;
+  logic rq_pair;
 
   modport tracker(
       input srch_valid,
@@ -63,6 +65,7 @@ interface bzd_search_if;
       output rq_wait,
       output way_lock,
       output free_count,
+      output retiring,
       output alloc_tid,
       output alloc_gen,
       input alloc_valid,
@@ -79,7 +82,8 @@ interface bzd_search_if;
       output rq_id,
       output rq_req,
       output rq_free,
-      output rq_hold_new
+      output rq_hold_new,
+      output rq_pair
   );
 
   modport lookup(
@@ -96,6 +100,7 @@ interface bzd_search_if;
       input rq_wait,
       input way_lock,
       input free_count,
+      input retiring,
       input alloc_tid,
       input alloc_gen,
       output alloc_valid,
@@ -112,6 +117,7 @@ interface bzd_search_if;
       input rq_id,
       input rq_req,
       input rq_free,
-      input rq_hold_new
+      input rq_hold_new,
+      input rq_pair
   );
 endinterface

@@ -24,6 +24,9 @@ module bzd_lookup
   bzd_lkp_key_t s2_key;
   logic s3_valid;
   logic s3_retried;
+  logic [CREDIT_W-1:0] s3_credits;
+  logic [RESERVED_W-1:0] reserved;
+  logic head_pair;
   bzd_lkp_s4_t s4;
   bzd_lkp_s5_t s5;
   logic [IN_FLIGHT-1:0] flight;
@@ -73,7 +76,7 @@ module bzd_lookup
   /* verilator lint_off UNUSEDSIGNAL */
   logic checker_only;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign checker_only = arr.s3_valid ^ (^dec.dec.count) ^ (^vic.bl_addr);
+  assign checker_only = arr.s3_valid ^ (^dec.dec.count) ^ (^vic.bl_addr) ^ (^issue_key.credits);
 
   // Repack interface arrays
   always_comb begin
@@ -108,6 +111,13 @@ module bzd_lookup
   assign flight = {s5.valid, s4.valid, s3_valid, s2_valid};
   assign flight_new = flight & ~{s5.key.retried, s4.key.retried, s3_retried, s2_key.retried};
 
+  // Credits of the lookups in S2 to S5, held until each leaves S5
+  assign reserved = RESERVED_W'(s2_valid ? s2_key.credits : '0)
+      + RESERVED_W'(s3_valid ? s3_credits : '0)
+      + RESERVED_W'(s4.valid ? s4.key.credits : '0)
+      + RESERVED_W'(s5.valid ? s5.key.credits : '0);
+  assign head_pair = srch.rq_valid && srch.rq_pair;
+
   // S1 issue
   bzd_lookup_issue u_issue (
       .clk(clk),
@@ -124,6 +134,10 @@ module bzd_lookup
       .rq_req(srch.rq_req),
       .rq_free(srch.rq_free),
       .rq_hold_new(srch.rq_hold_new),
+      .rq_pair(srch.rq_pair),
+      .free_count(srch.free_count),
+      .retiring(srch.retiring),
+      .reserved(reserved),
       .snp_free(egr.snp_free),
       .rsp_free(egr.rsp_free),
       .llc_free(egr.llc_free),
@@ -178,6 +192,7 @@ module bzd_lookup
       .fold_way(pre_fold_way),
       .s3_valid(s3_valid),
       .s3_retried(s3_retried),
+      .s3_credits(s3_credits),
       .s3_entry(patched_entry),
       .s4(s4)
   );
@@ -236,6 +251,8 @@ module bzd_lookup
       .ch_fold(vic.ch_fold),
       .ch_fold_way_out(vic.ch_fold_way_out),
       .free_count(srch.free_count),
+      .reserved(reserved),
+      .head_pair(head_pair),
       .alloc_tid(alloc_tid),
       .alloc_gen(alloc_gen),
       .s5(s5)

@@ -14,6 +14,12 @@ module bzd_lookup_chk
     input bzd_req_t rq_req,
     input logic [RQ_CNT_W-1:0] rq_free,
     input logic rq_hold_new,
+    input logic rq_pair,
+    input logic retiring,
+    input logic [3:0] reserved,
+    input logic [1:0] issue_credits,
+    input logic s5_valid,
+    input logic [1:0] s5_credits,
     input logic [EGQ_CNT_W-1:0] snp_free,
     input logic [EGQ_CNT_W-1:0] rsp_free,
     input logic [EGQ_CNT_W-1:0] llc_free,
@@ -115,6 +121,28 @@ module bzd_lookup_chk
     a_issue_write_room :
     assert property (@(posedge clk) disable iff (!rst_n) issue |-> int'(wb_free[bank]) >= busy + 1);
   end
+
+  // Tracker credits. A lookup issues only with one credit per tracker it may allocate, two
+  // for a retry that waited for free trackers, and never allocates beyond its credits.
+  int issue_need;
+
+  always_comb begin
+    if (rq_valid && rq_ready && rq_pair) begin
+      issue_need = 2;
+    end else begin
+      issue_need = int'(chosen.opcode inside {OP_GETS, OP_GETM, OP_UPGRADE});
+    end
+  end
+
+  a_credit_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue |-> int'(issue_credits) == issue_need
+      && issue_need <= int'(free_count) + int'(retiring) - int'(reserved));
+  a_credit_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(reserved) <= int'(free_count));
+  a_credit_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(alloc_valid[0]) + int'(alloc_valid[1]) <= (s5_valid ? int'(s5_credits) : 0));
 
   // Stage alignment with the array
   a_array_in_step :
@@ -265,6 +293,12 @@ bind bzd_lookup bzd_lookup_chk u_bzd_lookup_chk (
     .rq_req(srch.rq_req),
     .rq_free(srch.rq_free),
     .rq_hold_new(srch.rq_hold_new),
+    .rq_pair(srch.rq_pair),
+    .retiring(srch.retiring),
+    .reserved(reserved),
+    .issue_credits(issue_key.credits),
+    .s5_valid(s5.valid),
+    .s5_credits(s5.key.credits),
     .snp_free(egr.snp_free),
     .rsp_free(egr.rsp_free),
     .llc_free(egr.llc_free),

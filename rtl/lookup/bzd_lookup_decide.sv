@@ -39,6 +39,8 @@ module bzd_lookup_decide
     input logic ch_fold,
     input logic [WAY_W-1:0] ch_fold_way_out,
     input logic [TRK_CNT_W-1:0] free_count,
+    input logic [RESERVED_W-1:0] reserved,
+    input logic head_pair,
     input logic [ALLOC_SLOTS-1:0][TRK_W-1:0] alloc_tid,
     input logic [ALLOC_SLOTS-1:0][GEN_W-1:0] alloc_gen,
     output bzd_lkp_s5_t s5
@@ -70,11 +72,10 @@ module bzd_lookup_decide
   logic [NUM_WAYS-1:0] new_way;
   logic [3:0] rbi_mask;
   logic [GROUP_BLOCKS-1:0] fold_bit;
-  logic [1:0] ahead_allocs;
-  logic short_one;
-  logic short_two;
   logic no_way;
   logic evicts;
+  logic second_need;
+  logic second_spare;
   logic short;
   logic park;
   bzd_wait_t park_cond;
@@ -204,13 +205,13 @@ module bzd_lookup_decide
     end
   end
 
-  // Trackers left after the allocations of the decision in S5
-  assign ahead_allocs = s5.decided ? (2'(s5.dec.need_tracker) + 2'(s5.evict)) : 2'd0;
-  assign short_one = free_count < TRK_CNT_W'(ahead_allocs) + TRK_CNT_W'(1);
-  assign short_two = free_count < TRK_CNT_W'(ahead_allocs) + TRK_CNT_W'(2);
+  // Take a credit for the eviction tracker unless S1 already gave two. The request tracker
+  // was credited at S1.
   assign no_way = use_victim && !ch_found;
   assign evicts = found_victim && ch_evict && !ch_fold;
-  assign short = dec.need_tracker && (evicts ? short_two : short_one);
+  assign second_need = evicts && s4.key.credits < CREDIT_W'(2);
+  assign second_spare = lkp_credit_spare(free_count, reserved, head_pair);
+  assign short = second_need && !second_spare;
   assign park = s4.valid && (conflict || no_way || short);
 
   always_comb begin
@@ -311,6 +312,7 @@ module bzd_lookup_decide
     s5_next.park = park;
     s5_next.park_cond = park_cond;
     s5_next.key = s4.key;
+    s5_next.key.credits = s4.key.credits + CREDIT_W'(second_need && !park);
     s5_next.dec = dec;
     s5_next.hit = cls.hit;
     s5_next.hit_way = hit_way;

@@ -18,6 +18,10 @@ module bzd_lookup_issue
     input bzd_req_t rq_req,
     input logic [RQ_CNT_W-1:0] rq_free,
     input logic rq_hold_new,
+    input logic rq_pair,
+    input logic [TRK_CNT_W-1:0] free_count,
+    input logic retiring,
+    input logic [RESERVED_W-1:0] reserved,
     input logic [EGQ_CNT_W-1:0] snp_free,
     input logic [EGQ_CNT_W-1:0] rsp_free,
     input logic [EGQ_CNT_W-1:0] llc_free,
@@ -36,6 +40,12 @@ module bzd_lookup_issue
   logic [NUM_BANKS-1:0] bank_room;
   logic room;
   logic hold;
+  logic [CREDIT_W-1:0] retry_need;
+  logic [CREDIT_W-1:0] new_need;
+  logic credit_one;
+  logic credit_two;
+  logic retry_credit;
+  logic new_credit;
   logic take_retry;
   logic take_new;
   bzd_req_t chosen;
@@ -69,9 +79,25 @@ module bzd_lookup_issue
       && &bank_room;
   assign hold = init_busy || !room;
 
-  // Pick the oldest ready retry entry, else a new request
-  assign take_retry = rq_valid && !hold;
-  assign take_new = !rq_valid && !hold && !rq_hold_new && rq_free > RQ_CNT_W'(busy_new);
+  // Credit one tracker per tracker the lookup may allocate, two for a retry that waited
+  // for free trackers
+  assign retry_need = rq_pair ? CREDIT_W'(2) : CREDIT_W'(lkp_needs_tracker(bzd_opcode_e'(rq_req.opcode)));
+  assign new_need = CREDIT_W'(lkp_needs_tracker(bzd_opcode_e'(req.opcode)));
+
+  // Count free trackers beyond the credits in flight. The retirement of this cycle is added
+  // last, since allocation comes four cycles after issue, when its id is free.
+  assign credit_one = free_count > TRK_CNT_W'(reserved)
+      || (retiring && free_count == TRK_CNT_W'(reserved));
+  assign credit_two = free_count > TRK_CNT_W'(reserved) + TRK_CNT_W'(1)
+      || (retiring && free_count == TRK_CNT_W'(reserved) + TRK_CNT_W'(1));
+
+  assign retry_credit = (retry_need == '0) || (retry_need == CREDIT_W'(1) && credit_one) || credit_two;
+  assign new_credit = (new_need == '0) || credit_one;
+
+  // Pick the oldest ready retry entry, else a new request. A retry entry short of credits
+  // holds S1, so the trackers that retire go to it ahead of new requests.
+  assign take_retry = rq_valid && !hold && retry_credit;
+  assign take_new = !rq_valid && !hold && !rq_hold_new && rq_free > RQ_CNT_W'(busy_new) && new_credit;
   assign rq_ready = take_retry;
   assign req_ready = take_new;
   assign issue = take_retry || (take_new && req_valid);
@@ -83,6 +109,7 @@ module bzd_lookup_issue
   always_comb begin
     issue_key = '0;
     issue_key.retried = rq_valid;
+    issue_key.credits = rq_valid ? retry_need : new_need;
     issue_key.rq_id = rq_id;
     issue_key.req = chosen;
     issue_key.set = map.set;

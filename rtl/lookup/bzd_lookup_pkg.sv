@@ -6,10 +6,13 @@ package bzd_lookup_pkg;
   localparam int unsigned IN_FLIGHT = PIPE_STAGES - 1;
   localparam int unsigned FLIGHT_CNT_W = 3;
   localparam int unsigned ALLOC_SLOTS = 2;
+  localparam int unsigned CREDIT_W = 2;
+  localparam int unsigned RESERVED_W = 4;
 
   // Key of one lookup, fixed at issue
   typedef struct packed {
     logic retried;
+    logic [CREDIT_W-1:0] credits;
     logic [RQ_W-1:0] rq_id;
     bzd_req_t req;
     logic [SET_W-1:0] set;
@@ -95,6 +98,21 @@ package bzd_lookup_pkg;
     logic touch;
     logic [WAY_W-1:0] touch_way;
   } bzd_lkp_s5_t;
+
+  // Requests that allocate a request tracker at S5
+  function automatic logic lkp_needs_tracker(input bzd_opcode_e opcode);
+    return opcode inside {OP_GETS, OP_GETM, OP_UPGRADE};
+  endfunction
+
+  // S4 may take one more tracker when one stays free beyond the credits of the lookups in
+  // flight and the most that S1 can take in the same cycle (two for a retry that waited for
+  // free trackers). S1 adds the retirement of the cycle, which S4 leaves out to keep the
+  // tracker unit out of the S4 loop.
+  function automatic logic lkp_credit_spare(input logic [TRK_CNT_W-1:0] free_count,
+                                            input logic [RESERVED_W-1:0] reserved,
+                                            input logic head_pair);
+    return free_count >= TRK_CNT_W'(reserved) + TRK_CNT_W'(head_pair) + TRK_CNT_W'(2);
+  endfunction
 
   // Tag bits above the region block index
   function automatic logic [TAG_W-1:0] lkp_upper_mask(input logic [RLOG_W-1:0] rlog);

@@ -31,6 +31,7 @@ module bzd_lookup_s3
     input logic [NUM_WAYS-1:0][WAY_W-1:0] fold_way,
     output logic s3_valid,
     output logic s3_retried,
+    output logic [CREDIT_W-1:0] s3_credits,
     output bzd_entry_t [NUM_WAYS-1:0] s3_entry,
     output bzd_lkp_s4_t s4
 );
@@ -78,6 +79,7 @@ module bzd_lookup_s3
   end
 
   assign s3_retried = s3_key.retried;
+  assign s3_credits = s3_key.credits;
 
   // Capture again in S3, keeping the first match
   assign s3_capture = lkp_capture(bcast, s3_key.set, s3_key.tag, s3_key.retried, rlog);

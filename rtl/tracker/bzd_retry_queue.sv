@@ -24,6 +24,7 @@ module bzd_retry_queue
     output bzd_req_t                rq_req,
     output logic     [RQ_CNT_W-1:0] rq_free,
     output logic                    rq_hold_new,
+    output logic                    rq_pair,
     output logic                    rq_empty,
 
     // Tracker state for the park recheck
@@ -64,6 +65,7 @@ module bzd_retry_queue
   logic          [  RETRY_DEPTH-1:0] issue_onehot;
   logic          [  RETRY_DEPTH-1:0] done_onehot;
   logic          [  RETRY_DEPTH-1:0] wait_free;
+  logic          [  RETRY_DEPTH-1:0] free_kind;
   logic          [  RETRY_DEPTH-1:0] wake;
   logic          [  RETRY_DEPTH-1:0] older_than_key;
   logic          [  RETRY_DEPTH-1:0] key_match;
@@ -79,7 +81,8 @@ module bzd_retry_queue
     assign used[e] = (state[e] != RQ_FREE);
     assign waiting[e] = (state[e] == RQ_WAIT);
     assign ready[e] = (state[e] == RQ_READY);
-    assign wait_free[e] = waiting[e] && (entry_wait[e].kind == WAIT_FREE);
+    assign free_kind[e] = (entry_wait[e].kind == WAIT_FREE);
+    assign wait_free[e] = waiting[e] && free_kind[e];
   end
 
   // Choose the entry a park writes
@@ -130,6 +133,10 @@ module bzd_retry_queue
   assign rq_valid = (ready != '0);
   assign rq_id = bzd_rq_index(oldest_ready);
   assign issue_onehot = (rq_valid && rq_ready) ? oldest_ready : '0;
+
+  // An entry that waited for free trackers issues with credits for its own tracker and the
+  // eviction's
+  assign rq_pair = (oldest_ready & free_kind) != '0;
 
   always_comb begin
     rq_req = '0;

@@ -23,6 +23,7 @@ module bzd_retry_queue_chk
     input logic [RQ_W-1:0] done_rq_id,
     input logic            rq_valid,
     input logic [RQ_W-1:0] rq_id,
+    input logic            rq_pair,
 
     // Wake-up sources
     input logic [NUM_TRACKERS-1:0] active,
@@ -106,6 +107,9 @@ module bzd_retry_queue_chk
   a_issue_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
       rq_valid |-> ready[rq_id] && (ready & older[rq_id]) == '0);
+  a_issue_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_pair == (rq_valid && entry_wait[rq_id].kind == WAIT_FREE));
 
 endmodule
 
@@ -125,6 +129,7 @@ bind bzd_retry_queue bzd_retry_queue_chk u_bzd_retry_queue_chk (
     .done_rq_id   (done_rq_id),
     .rq_valid     (rq_valid),
     .rq_id        (rq_id),
+    .rq_pair      (rq_pair),
     .active       (active),
     .gen          (gen),
     .trk_set      (trk_set),

@@ -14,6 +14,7 @@ module bzd_tracker_chk
     input logic           [NUM_TRACKERS-1:0] follow_pend,
     input logic           [NUM_TRACKERS-1:0] follow_busy,
     input logic           [   TRK_CNT_W-1:0] free_count,
+    input logic                              retiring,
 
     // Allocation and retirement
     input logic                       alloc_valid[2],
@@ -30,7 +31,6 @@ module bzd_tracker_chk
     input logic             update_valid,
     input logic [TRK_W-1:0] update_tid,
     input logic             update_count,
-    input logic             update_compack,
 
     // Follow-ups
     input logic         rsp_valid,
@@ -143,10 +143,9 @@ module bzd_tracker_chk
     assign alloc_hit[i] = (alloc_valid[0] && alloc_tid[0] == TRK_W'(i)) ||
         (alloc_valid[1] && alloc_tid[1] == TRK_W'(i));
     assign count = trk[i].count;
-    // A CompAck accepted in the cycle counts, since the tracker retires at once
-    assign finished = (count == '0) &&
-        (!compack_due[i] || (update_valid && update_compack && update_tid == TRK_W'(i))) &&
-        !follow_pend[i] && !follow_busy[i];
+    // Only state of earlier cycles counts, since the retirement is credited at S1 early in
+    // its own cycle
+    assign finished = (count == '0) && !compack_due[i] && !follow_pend[i] && !follow_busy[i];
     assign decrement = update_valid && update_count && update_tid == TRK_W'(i);
     assign pending_total = (trk[i].kind == TRK_EVICT_REGION) ? PENDING_W'($countones(
         trk[i].pending_blocks
@@ -211,6 +210,30 @@ module bzd_tracker_chk
   a_rsp_live :
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_valid |-> active[rsp_msg.tracker] && gen[rsp_msg.tracker] == rsp_msg.gen);
+  // The retirement credited at S1 frees exactly one id in the next cycle
+  logic [TRK_CNT_W-1:0] free_count_last;
+  logic [TRK_CNT_W-1:0] alloc_count_last;
+  logic                 retiring_last;
+  logic                 counted;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      counted <= 1'b0;
+    end else begin
+      counted <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    free_count_last  <= free_count;
+    alloc_count_last <= alloc_count;
+    retiring_last    <= retiring;
+  end
+
+  a_retiring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      counted |-> free_count == free_count_last - alloc_count_last + TRK_CNT_W'(retiring_last));
+
   a_rq_ready_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rq_ready |-> rq_valid);
 
@@ -226,6 +249,7 @@ bind bzd_tracker bzd_tracker_chk u_bzd_tracker_chk (
     .follow_pend   (follow_pend),
     .follow_busy   (follow_busy),
     .free_count    (free_count),
+    .retiring      (srch.retiring),
     .alloc_valid   (alloc_valid),
     .alloc_data    (alloc_data),
     .alloc_tid     (alloc_tid),
@@ -238,7 +262,6 @@ bind bzd_tracker bzd_tracker_chk u_bzd_tracker_chk (
     .update_valid  (update_valid),
     .update_tid    (update_tid),
     .update_count  (update_count),
-    .update_compack(update_compack),
     .rsp_valid     (rsp_valid),
     .rsp_ready     (rsp_ready),
     .rsp_msg       (rsp_msg),

@@ -13,6 +13,7 @@ module bzd_tracker_pool
     output logic           [    TRK_W-1:0] alloc_tid  [2],
     output logic           [    GEN_W-1:0] alloc_gen  [2],
     output logic           [TRK_CNT_W-1:0] free_count,
+    output logic                           retiring,
 
     // Accepted acknowledgement
     input logic                    update_valid,
@@ -49,8 +50,6 @@ module bzd_tracker_pool
   logic [NUM_TRACKERS-1:0] free_rest;
   logic [NUM_TRACKERS-1:0] free_second;
   logic [NUM_TRACKERS-1:0] alloc_onehot      [2];
-  logic [NUM_TRACKERS-1:0] finished;
-  logic [NUM_TRACKERS-1:0] finished_before;
   logic [NUM_TRACKERS-1:0] retire_candidates;
   logic [NUM_TRACKERS-1:0] retire_above;
   logic [NUM_TRACKERS-1:0] retire_masked;
@@ -94,7 +93,6 @@ module bzd_tracker_pool
     logic           update_hit;
     logic           reaches_zero;
     logic           sent_now;
-    logic           compack_now;
 
     assign alloc_hit0 = alloc_valid[0] && alloc_onehot[0][i];
     assign alloc_hit1 = alloc_valid[1] && alloc_onehot[1][i];
@@ -103,7 +101,6 @@ module bzd_tracker_pool
     assign update_hit = update_valid && (update_tid == TRK_W'(i));
     assign reaches_zero = update_hit && update_count && (trk[i].count == PENDING_W'(1));
     assign sent_now = update_fwdack ? update_data_sent : data_sent[i];
-    assign compack_now = update_hit && update_compack;
 
     // Track lifetime flags
     always_ff @(posedge clk) begin
@@ -141,11 +138,10 @@ module bzd_tracker_pool
       end
     end
 
-    // Retire in the cycle of the CompAck, so the id is free for the next allocation
-    assign finished_before[i] = active[i] && (trk[i].count == '0) && !compack_due[i] &&
+    // Finish from flip-flops alone. The tracker retires in the cycle after its last message
+    // was screened, and S1 can then credit the retirement in the same cycle.
+    assign retire_candidates[i] = active[i] && (trk[i].count == '0) && !compack_due[i] &&
         !follow_pend[i] && !follow_busy[i];
-    assign finished[i] = finished_before[i] || (active[i] && (trk[i].count == '0) && compack_now &&
-        !follow_pend[i] && !follow_busy[i]);
   end
 
   // Retire one tracker per cycle, round robin. The pointer is the last retired id rather than a
@@ -156,12 +152,10 @@ module bzd_tracker_pool
     assign retire_above[i] = (TRK_W'(i) > retire_pointer);
   end
 
-  // Serve trackers that finished in earlier cycles before those finishing now, so the oldest
-  // finished tracker never waits behind a newer one
-  assign retire_candidates = (finished_before != '0) ? finished_before : finished;
   assign retire_masked = retire_candidates & retire_above;
   assign retire = (retire_masked != '0) ? (retire_masked & (~retire_masked + 1'b1)) :
       (retire_candidates & (~retire_candidates + 1'b1));
+  assign retiring = (retire_candidates != '0);
 
   always_comb begin
     retire_tid = bzd_trk_index(retire);

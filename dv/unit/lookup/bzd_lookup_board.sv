@@ -10,6 +10,7 @@ package bzd_lookup_board_pkg;
     bit retried;
     bit [RQ_W-1:0] rq_id;
     int serial;
+    int credits;
   } issue_t;
 
   typedef struct {
@@ -61,6 +62,9 @@ package bzd_lookup_board_pkg;
     bit [RQ_W-1:0] done_rq_id;
     int rq_free;
     bit rq_hold_new;
+    bit rq_pair;
+    int free_count;
+    bit retiring;
     int wb_free[NUM_BANKS];
     bzd_trace_t trace;
     bit snp_valid[SNP_SLOTS_PER_LOOKUP];
@@ -179,6 +183,29 @@ package bzd_lookup_board_pkg;
       return {r, 2'(bank) ^ r[1:0] ^ r[3:2] ^ r[5:4] ^ r[7:6]};
     endfunction
 
+    // Tracker retirements of a cycle. A region victim's tracker cannot retire before the owner
+    // has answered every paced BackInv, so it waits for the last one.
+    function void find_retiring(int now, output bit retiring[NUM_TRACKERS]);
+      foreach (stub.trk[i]) begin
+        retiring[i] = stub.trk[i].active && stub.trk[i].retire_cycle <= now;
+        foreach (paced[k])
+        if (paced[k].tid == i && paced[k].gen == stub.trk[i].gen) retiring[i] = 0;
+      end
+    endfunction
+
+    function bit any_retiring(int now);
+      bit retiring[NUM_TRACKERS];
+      find_retiring(now, retiring);
+      foreach (retiring[i]) if (retiring[i]) return 1;
+      return 0;
+    endfunction
+
+    // Credits that a lookup takes at issue, from the specification of the issue rule
+    function int issue_credits(bzd_req_t r, bit retried, bit pair);
+      if (retried && pair) return 2;
+      return int'(r.opcode inside {OP_GETS, OP_GETM, OP_UPGRADE});
+    endfunction
+
     function void step(lookup_sample_t s);
       bit retiring[NUM_TRACKERS];
       bit new_issue = s.new_issue;
@@ -205,12 +232,21 @@ package bzd_lookup_board_pkg;
                 s.rq_hold_new
                 ));
       end
+      if (new_issue || retry_issue) begin
+        int reserved = 0;
+        int need = issue_credits(new_issue ? s.req : s.rq_req, retry_issue, s.rq_pair);
+        foreach (issued[k]) reserved += issued[k].credits;
+        check(need <= s.free_count + int'(s.retiring) - reserved, $sformatf(
+              "lookup needing %0d trackers issued with %0d free, retiring %0d and %0d credited",
+              need, s.free_count, s.retiring, reserved));
+      end
       if (new_issue) begin
         issue_t i;
         i.cycle = cycle;
         i.req = s.req;
         i.retried = 0;
         i.rq_id = '0;
+        i.credits = issue_credits(s.req, 0, 0);
         i.serial = issue_count++;
         issued.push_back(i);
         accepted_serial[s.req] = i.serial;
@@ -222,6 +258,7 @@ package bzd_lookup_board_pkg;
         i.req = s.rq_req;
         i.retried = 1;
         i.rq_id = s.rq_id;
+        i.credits = issue_credits(s.rq_req, 1, s.rq_pair);
         i.serial = accepted_serial.exists(s.rq_req) ? accepted_serial[s.rq_req] : -1;
         issued.push_back(i);
       end
@@ -231,13 +268,8 @@ package bzd_lookup_board_pkg;
       for (int bank = 0; bank < NUM_BANKS; bank++)
       if (int'(s.wb_free[bank]) < min_wb_free) min_wb_free = s.wb_free[bank];
 
-      // Work out the tracker retirements of this cycle. A region victim's tracker cannot retire
-      // before the owner has answered every paced BackInv, so it waits for the last one.
-      foreach (stub.trk[i]) begin
-        retiring[i] = stub.trk[i].active && stub.trk[i].retire_cycle <= cycle;
-        foreach (paced[k])
-        if (paced[k].tid == i && paced[k].gen == stub.trk[i].gen) retiring[i] = 0;
-      end
+      // Work out the tracker retirements of this cycle
+      find_retiring(cycle, retiring);
 
       // Check the S5 lookup, then the paced BackInvs and events
       check_s5(s, retiring);

@@ -158,6 +158,8 @@ module tb_bzd_lookup;
     srch.rq_req = (oldest >= 0) ? board.stub.rq[oldest].req : '0;
     srch.rq_free = RQ_CNT_W'(RETRY_DEPTH - board.stub.rq.size());
     srch.rq_hold_new = board.stub.hold_new();
+    srch.rq_pair = oldest >= 0 && board.stub.rq[oldest].wait_on.kind == WAIT_FREE;
+    srch.retiring = board.any_retiring(at);
     if (board.result_valid.exists(at)) begin
       srch.blk_hit  = board.result_blk_hit[at];
       srch.blk_wait = board.result_blk_wait[at];
@@ -215,6 +217,9 @@ module tb_bzd_lookup;
       x.done_rq_id = srch.done_rq_id;
       x.rq_free = int'(srch.rq_free);
       x.rq_hold_new = srch.rq_hold_new;
+      x.rq_pair = srch.rq_pair;
+      x.free_count = int'(srch.free_count);
+      x.retiring = srch.retiring;
       for (int bank = 0; bank < NUM_BANKS; bank++) x.wb_free[bank] = int'(arr.wb_free[bank]);
       x.trace = u_lookup.trace;
       for (int slot = 0; slot < SNP_SLOTS_PER_LOOKUP; slot++) begin

@@ -352,6 +352,92 @@ task automatic case_retry_queue_hold();
   settle();
 endtask
 
+// Conflict-free misses with every tracker held a fixed number of cycles. A request takes its
+// credit at issue and allocates four cycles later, and a retirement is credited at issue in its
+// own cycle, so the issue rate is exactly min(1, 64 / occupancy) in steady state. With a fixed
+// occupancy the issues repeat with that period, so the window spans nine times 64 requests.
+task automatic case_credit_rate(int lifetime, int first_region);
+  bzd_req_t stream[$];
+  int issue_at[$];
+  int occupancy = lifetime + PIPE_STAGES - 1;
+  int first;
+  int last;
+  int window;
+  real rate;
+  real target;
+  int sets[$];
+  for (int set = 0; set < NUM_SETS; set++)
+    if (board.dir.count(set) <= NUM_WAYS - 4) sets.push_back(set);
+  check(sets.size() >= 600, $sformatf("only %0d sets have room for the credit stream", sets.size()));
+  for (int k = 0; k < 1200; k++)
+    stream.push_back(make_req(OP_GETS, k % 8, block_addr(SET_W'(sets[k % sets.size()]),
+                                                         first_region + k / sets.size(), 0)));
+  board.stub.retire_min = lifetime;
+  board.stub.retire_max = lifetime;
+  foreach (stream[k]) push_request(stream[k], cycle + 1);
+  wait_quiet();
+  foreach (stream[k]) issue_at.push_back(issue_cycle_of.exists(stream[k]) ? issue_cycle_of[stream[k]] : NEVER);
+  issue_at.sort();
+  first = issue_at[300];
+  last = issue_at[300+9*NUM_TRACKERS];
+  window = last - first;
+  rate = real'(9 * NUM_TRACKERS) / real'(window);
+  target = (occupancy <= NUM_TRACKERS) ? 1.0 : real'(NUM_TRACKERS) / real'(occupancy);
+  $display("cycle %0d: occupancy %0d: %0d requests in %0d cycles, %.4f per cycle, target %.4f",
+           cycle, occupancy, 9 * NUM_TRACKERS, window, rate, target);
+  check(rate >= target - 1.0 / real'(window) && rate <= target + 1.0 / real'(window), $sformatf(
+        "occupancy %0d: %.4f requests per cycle, expected %.4f within one request over %0d cycles",
+        occupancy, rate, target, window));
+  board.stub.retire_min = 5;
+  board.stub.retire_max = 40;
+  settle();
+endtask
+
+// Every tracker held, a GetS waiting for a credit and a Put behind it. The Put waits in arrival
+// order, and the GetS issues in the cycle in which the first tracker retires.
+task automatic case_credit_hold();
+  bzd_req_t owner_gets = make_req(OP_GETS, 20, block_addr(10'd640, 0, 0));
+  bzd_req_t held;
+  bzd_req_t put;
+  int release_at;
+  int waited = 0;
+  send(owner_gets);
+  settle();
+  board.stub.hold_all = 1;
+  for (int k = 0; k < NUM_TRACKERS; k++)
+    push_request(make_req(OP_GETS, k % 8, block_addr(SET_W'(641 + k % 64), 50, 0)), 0);
+  while (board.stub.free_count() != 0 && waited < 1000) begin
+    @(negedge clk);
+    waited++;
+  end
+  check(board.stub.free_count() == 0, "the pool did not fill");
+  held = make_req(OP_GETS, 21, block_addr(10'd639, 0, 0));
+  put = make_req(OP_PUTE, 20, block_addr(10'd640, 0, 0));
+  push_request(held, 0);
+  push_request(put, 0);
+  repeat (60) @(negedge clk);
+  check(!issue_cycle_of.exists(held) && !issue_cycle_of.exists(put),
+        "a request issued with every tracker in use or promised");
+
+  // Retire the lowest tracker. Its retirement is credited in its own cycle.
+  release_at = cycle + 3;
+  board.stub.trk[0].retire_cycle = release_at;
+  waited = 0;
+  while (!issue_cycle_of.exists(put) && waited < 200) begin
+    @(negedge clk);
+    waited++;
+  end
+  check(issue_cycle_of.exists(held) && issue_cycle_of[held] == release_at, $sformatf(
+        "held GetS issued in cycle %0d, the tracker retired in cycle %0d",
+        issue_cycle_of.exists(held) ? issue_cycle_of[held] : -1, release_at));
+  check(issue_cycle_of.exists(put) && issue_cycle_of[put] == release_at + 1,
+        "the Put behind the held GetS did not issue right after it");
+  $display("cycle %0d: tracker retired in cycle %0d, held GetS issued in cycle %0d, Put in cycle %0d",
+           cycle, release_at, issue_cycle_of.exists(held) ? issue_cycle_of[held] : -1,
+           issue_cycle_of.exists(put) ? issue_cycle_of[put] : -1);
+  settle();
+endtask
+
 // Wait until the request queue is empty and nothing is in the pipeline
 task automatic wait_quiet_issue();
   int waited = 0;
@@ -546,6 +632,11 @@ task automatic run_hazards();
   $display("cycle %0d: issue rates and holds", cycle);
   case_rates();
   case_retry_queue_hold();
+  $display("cycle %0d: tracker credits at issue", cycle);
+  case_credit_hold();
+  case_credit_rate(60, 40);
+  case_credit_rate(124, 44);
+  case_credit_rate(188, 48);
 endtask
 
 // Parts of a run: 0 hazard cases, 1 random traffic, 2 traffic cut by a reset and then random

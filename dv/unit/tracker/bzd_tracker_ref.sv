@@ -87,6 +87,8 @@ package bzd_tracker_ref_pkg;
     bzd_req_t rq_req;
     int rq_free;
     bit rq_hold_new;
+    bit rq_pair;
+    bit retiring;
     bit ack_valid;
     bit ack_ready;
     bzd_ack_t ack;
@@ -615,6 +617,9 @@ package bzd_tracker_ref_pkg;
         retired = (retired < 0) ? 0 : candidates.size();
       end
       for (int i = 0; i < retired; i++) retiring[candidates[i]] = 1;
+      check(s.retiring == (retired > 0), c, $sformatf(
+            "retiring %0d with %0d trackers retiring in the cycle", s.retiring, retired));
+      check(retired <= 1, c, $sformatf("%0d trackers retire in one cycle", retired));
       foreach (candidates[i]) begin
         int id = candidates[i];
         if (!retiring[id] && c - trk[id].done_cycle >= RETIRE_MAX)
@@ -623,6 +628,8 @@ package bzd_tracker_ref_pkg;
       end
       foreach (retiring[i]) begin
         if (!retiring[i]) continue;
+        check(trk[i].done_cycle < c, c, $sformatf(
+              "tracker %0d retires in cycle %0d, the cycle of its last message", i, c));
         check(trk[i].zero_events == 1 || (trk[i].data.count == 0 && trk[i].zero_events == 0), c,
               $sformatf(
               "tracker %0d retires with its count reaching zero %0d times", i, trk[i].zero_events));
@@ -776,6 +783,8 @@ package bzd_tracker_ref_pkg;
                ));
         else if (rq[shown].ready_max == NEVER || rq[shown].ready_max > rq[shown].ready_min)
           rq[shown].ready_max = rq[shown].ready_min;
+        check(s.rq_pair == (rq[shown].wait_on.kind == WAIT_FREE), c, $sformatf(
+              "rq_pair %0d for an entry that waited on %s", s.rq_pair, wait_text(rq[shown].wait_on)));
         if (rq[shown].id_known) begin
           check(rq[shown].id == s.rq_id, c, $sformatf(
                 "retry entry id %0d, expected %0d", s.rq_id, rq[shown].id));

@@ -214,6 +214,8 @@ module tb_bzd_tracker;
       s.rq_req = srch.rq_req;
       s.rq_free = int'(srch.rq_free);
       s.rq_hold_new = srch.rq_hold_new;
+      s.rq_pair = srch.rq_pair;
+      s.retiring = srch.retiring;
       s.ack_valid = ack.valid;
       s.ack_ready = ack.ready;
       s.ack = ack.ack;
