@@ -87,10 +87,9 @@ First review
      - Reserving two trackers per in-flight lookup cut the occupancy for one
        request per cycle to about 54 cycles.
      - major
-     - No reservation at S1. A lookup without a tracker parks and wakes on the
-       next retirement.
-     - ``top_throughput`` occupancy sweep. It misses the target today and is listed
-       as a known issue.
+     - One credit per request at S1 and the eviction's second tracker checked at
+       S4, as built in the change below.
+     - ``top_throughput`` occupancy sweep, ``lookup_unit`` credit rates
    * - R10
      - A stream whose sets fall in one bank ran at half rate.
      - major
@@ -194,3 +193,147 @@ Second review
        names the entry for recovery.
      - The second copy is built and read (doc/array.rst). Recovery and its
        top-level test are not built yet.
+
+Tracker credits at issue
+------------------------
+
+With no tracker reserved at S1, a lookup that found no free tracker parked and
+was issued again about five cycles after the retirement that would have served
+it. At an occupancy of 128 cycles four trackers were idle on average, and the
+slice reached 0.468 requests per cycle against 0.50. Trackers are now credited
+at S1 (doc/pipeline.rst, "Tracker credits"). The change was reviewed like the
+plan before it was built, and every finding below is fixed in it or accepted
+with its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - With two trackers free, a miss that needs a victim took one credit and a
+       GetS hit the other. The miss then took the second free id for its
+       eviction at S4, and the GetS allocated a 65th tracker over an active one.
+     - critical
+     - The eviction's tracker is a credit too. S4 takes it only when one stays
+       free beyond the credits in flight and the most that S1 can take in the
+       same cycle, and parks with WAIT_FREE otherwise.
+     - ``lookup_unit`` (credit checks on every issue and allocation, random
+       traffic with WAIT_FREE parks), the credit assertions of the lookup and
+       tracker checkers
+   * - C2
+     - A WAIT_FREE entry woke on one retirement, new requests took the next
+       credits before it reached S4, and it parked again. Under the storm load it
+       could wait past 4,000 cycles.
+     - critical
+     - The entry issues with two credits (``rq_pair``) and only when both are
+       free, and while it is the oldest ready entry S1 issues nothing else.
+     - ``lookup_unit``, ``tracker_unit`` (``rq_pair`` checked against the
+       model), ``top_storm``
+   * - C3
+     - Flush steps and recovery trackers took no credit, so the flush walk could
+       allocate a 65th tracker, and a recovery found by a Put could take a credit
+       that a younger GetS held.
+     - critical
+     - Any tracker claimed at S4 uses the rule of the eviction's second tracker
+       (``lkp_credit_spare``). Recovery must park without writing when it finds
+       no credit.
+     - The flush walk and recovery are not built yet. The rule is in the
+       pipeline notes.
+   * - C4
+     - With the credit released at S4, a credit was counted twice in the S5
+       cycle, and a later request found no free id at S5.
+     - major
+     - Credits stay counted until the lookup leaves S5, in the edge that takes
+       its ids from the free pool. The S4 subtraction of the allocation in S5 is
+       gone.
+     - ``lookup_unit``, lookup checker (credits in flight never exceed the free
+       trackers, allocations never exceed the lookup's credits)
+   * - C5
+     - A retirement counted only once its id was free left each tracker idle for
+       a cycle per use, so the slice reached 0.985 requests per cycle at an
+       occupancy of 64 cycles.
+     - major
+     - A tracker retires from flip-flop state, in the cycle after its last
+       message was screened, and ``srch.retiring`` credits it at S1 in that
+       cycle. The retirement falls two cycles after response in accepts the last
+       message, and the specification gives that cycle. A pre-screen of the
+       CompAck in the ingress would retire and credit one cycle earlier. It is
+       not built.
+     - ``lookup_unit`` (rates of exactly 1, 1/2 and 1/3 at occupancies of 64,
+       128 and 192 cycles), ``tracker_unit`` (retirement cycle and
+       ``srch.retiring`` checked against the model), ``top_throughput``
+   * - C6
+     - Occupancy was defined from allocation to retirement, and a credit taken at
+       S1 is held four cycles longer, so the target could not be met near 64
+       cycles.
+     - major
+     - Occupancy runs from issue into S1 to retirement, as the budget of the
+       architecture states, and the interface specification defines its
+       measurement.
+     - ``top_throughput``
+   * - C7
+     - A Put behind a GetS held for a tracker waited for a retirement, up to
+       about 200 cycles, against the first-flit budget.
+     - major
+     - None. Request in stays in arrival order. The first-flit bound applies to a
+       request that meets no hold, and the interface specification states that a
+       Put can wait behind a request held for a tracker.
+     - ``lookup_unit`` (Puts behind a held GetS), ``top_perf``
+
+The review also worked the following cases through the change and found that
+they hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Case
+     - Why it holds
+     - Covered by
+   * - Puts and acknowledgements behind a held GetS, with every tracker waiting
+       on forwards
+     - No deadlock. Acknowledgements, CompAcks and writebacks use response in,
+       which has buffers of its own, and owners answer snoops from the writeback
+       buffer without a PutAck.
+     - ``lookup_unit`` (held GetS with a Put behind it), ``top_storm``
+   * - A held GetS whose credit depends on a tracker
+     - Every tracker finishes on response-in messages, LLC or response-out
+       follow-ups and the pacer, never on request in.
+     - ``top_storm``, ``top_throughput``
+   * - Retry queue full with a GetS held
+     - The hold on free entries stops new requests, and each retirement readies
+       an entry that takes the credit first.
+     - ``lookup_unit`` (issue hold with a full retry queue)
+   * - A retried lookup and a new request offered for the last credit in one
+       cycle
+     - S1 issues one lookup, the retry entry first.
+     - lookup checker (retry before new)
+   * - Credit counted at the CompAck while a tracker finished by an InvAck
+       retires first
+     - One retirement per cycle. The second id is free a cycle later and still
+       before the allocation of the lookup that took its credit.
+     - ``tracker_unit``
+   * - Park for a lock, an older retry entry, a victim collision or WAIT_SET
+     - The credit leaves the count once, when the lookup leaves S5. Puts take
+       none and return none.
+     - ``lookup_unit``
+   * - Arrival order for one block and one requester
+     - New requests issue in order, and a request behind a parked one of its
+       block parks behind it through the retry search.
+     - ``lookup_unit``, ``top_random``
+   * - Egress, write-slot and retry-entry holds
+     - They count the lookups in flight with or without a credit and are
+       unchanged.
+     - ``lookup_unit``
+   * - Lookup latency and first flit of a request that finds a credit
+     - The credit test compares registered counts at S1 and adds no stage:
+       5 cycles of lookup and 7 to the first flit.
+     - ``top_perf``
+   * - Drain before a mode change
+     - Held requests complete as trackers retire, and none waits on the flush.
+     - Not built yet (drain).

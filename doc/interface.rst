@@ -552,11 +552,11 @@ Item                             Value
 ================================ ======================================================
 Lookup                           5 cycles, from issue (S1) to decision (S5)
 Request to first outbound flit   at most 8 cycles from the cycle request in accepts a
-                                 one-flit request to the cycle its first message is
-                                 valid on a free port
-Throughput                       one request per cycle for conflict-free traffic while
-                                 the average tracker occupancy is under 64 cycles, 64
-                                 divided by the occupancy above that
+                                 one-flit request that meets no hold to the cycle its
+                                 first message is valid on a free port
+Throughput                       min(1, 64 / occupancy) requests per cycle for
+                                 conflict-free traffic, so one per cycle up to an
+                                 average occupancy of 64 cycles
 Storm                            every accepted request completes within 4,000 cycles
                                  when acknowledgements return within 200
 ================================ ======================================================
@@ -567,5 +567,23 @@ inside one region. Requests that queue for one block are served one at a time
 in arrival order, so the last of many such requests waits for every earlier
 transaction of that block.
 
-Tracker occupancy is the number of cycles from a tracker's allocation at the
-decision to its retirement after the last acknowledgement and the CompAck.
+The occupancy of a request is the number of cycles from its issue into S1 to
+the retirement of its tracker. A request issues into S1 four cycles before its
+decision at S5. Its tracker retires in the second cycle after the cycle in
+which its last acknowledgement or CompAck is accepted on response in, provided
+that no earlier message still waits at response in and no other tracker
+retires in that cycle. Otherwise it retires later, at most one tracker per
+cycle.
+
+The throughput of a run is the number of requests decided from the 500th
+decided request to the 500th-from-last, divided by the cycles between those two
+decisions. The occupancy is the mean over the same requests of (cycle of the
+tracker's retirement minus cycle of the request's issue into S1). The counting
+resolution is one request over the window's cycles, so the pass line is
+min(1, 64 / occupancy) minus 1 / window cycles.
+
+Request in is served in arrival order. A GetS, GetM or Upgrade waits at request
+in while every tracker is in use or promised to a request already accepted, and
+the messages behind it wait with it, Puts included. The first-flit bound applies
+to a request that meets no such hold and finds free egress and write slots.
+Acknowledgements, CompAcks and data on response in never wait for request in.

@@ -90,6 +90,8 @@ srch results       S3      Locks and older retry entries as of the S2 cycle, so 
                            every allocation and park captured by the end of the S1 cycle.
 srch.free_count,   live    Free trackers and the ids (and next generations) that an
 alloc_tid/gen              allocation in this cycle receives, slot 0 then slot 1.
+srch.retiring      live    A tracker retires in this cycle. Its id is free from the next.
+srch.rq_pair       S1      The oldest ready retry entry waited for free trackers.
 srch.alloc_*       S5      Up to two allocations, captured at the end of the cycle. Slot 0
                            is the request tracker, slot 1 the eviction tracker. Slot 1 is
                            used only together with slot 0.
@@ -147,8 +149,12 @@ The five rules of the architecture are implemented as follows.
    retry entries (for a new request), free egress decision slots (two snoop
    slots per lookup) or free write slots of any bank are fewer than the lookups
    in S2 to S5 plus the one being issued. While the oldest waiting entry waits
-   for free trackers, no new request issues. At S4 the free-tracker count is
-   reduced by the trackers that the decision in S5 takes in the same cycle.
+   for free trackers, no new request issues. Trackers are credited at S1: a
+   GetS, GetM or Upgrade issues only while a tracker is free beyond the credits
+   of the lookups in S2 to S5, counting the tracker that retires in the same
+   cycle, and a retry entry that waited for free trackers needs two. At S4 only
+   the eviction's second tracker is checked, and a shortage parks the lookup
+   with WAIT_FREE. The pipeline notes give the rule in full.
 
 Egress order
 ------------

@@ -55,6 +55,56 @@ A new request also needs more free retry entries than there are new requests
 in S2 to S5, and it waits while the tracker unit asserts ``rq_hold_new``. A
 retried lookup never needs a new entry, because it parks again into its own.
 
+Tracker credits
+^^^^^^^^^^^^^^^
+
+Trackers are credited at S1. A GetS, GetM or Upgrade takes one credit when it
+issues, and a retry entry that waited for free trackers (``srch.rq_pair``) takes
+two, one for its own tracker and one for the eviction that made it wait. Puts
+take none. The credits of a lookup travel with it (``key.credits``) and are held
+until it leaves S5. In that cycle a decided lookup takes its ids from the free
+pool and a parked one returns its credits, so the count of free trackers and the
+sum of the credits in flight (``reserved``) change in the same edge.
+
+A lookup issues only when its credits fit:
+
+``credits <= free_count + retiring - reserved``
+
+``free_count`` counts the inactive trackers and ``reserved`` the credits of the
+lookups in S2 to S5, both from flip-flops. ``retiring`` is high when a tracker
+retires in this cycle. Its id is free from the next cycle, and the lookup that
+takes the credit allocates four cycles later, so a retirement is credited in
+its own cycle and no free tracker sits idle while a request waits. A retry entry that is short of
+credits holds S1, so the trackers that retire go to it before any younger entry
+or new request.
+
+Only the second tracker of an eviction is checked at S4. A lookup that holds one
+credit and evicts takes a second one when
+
+``free_count >= reserved + s1 + 2``
+
+where ``s1`` is 1 while the oldest ready retry entry waits for two credits and 0
+otherwise, so the credit is left over even if S1 takes its most in the same
+cycle. The check leaves ``retiring`` out to keep the tracker unit out of the S4
+loop. A lookup that finds no spare credit parks with ``WAIT_FREE`` and returns
+its credit. When the entry is retried it issues with two credits, so it cannot
+be short again at S4. Any other tracker that a lookup claims at S4 must use the
+same rule (``lkp_credit_spare``): a flush step of the mode sequence, and a
+recovery tracker once recovery is built. A lookup that finds no credit for a
+recovery tracker must park without writing.
+
+The credit rule cannot deadlock. Every active tracker finishes on messages of
+response in, on follow-ups to the LLC port or response out and on the BackInv
+pacer. None of them waits for request in or for S1, and response in has buffers
+of its own. A request held at request in therefore only delays the Puts and
+other requests behind it, and every acknowledgement, CompAck and writeback
+still arrives, so trackers keep retiring. While S1 holds, the lookups in flight
+leave S5 within four cycles and ``reserved`` falls to zero. S4 never takes the
+credits that the oldest retry entry waits for, and S1 serves that entry before
+any other, so it issues at the latest once enough trackers have retired. A held
+new request issues in the same way once no retry entry is ready. A Put that
+waits behind a held request issues in the next cycle after it.
+
 Bypass
 ------
 
@@ -100,7 +150,8 @@ already reports older retry entries.
 
 At S4 a lookup parks on the first of: a block lock, a region lock or an older
 retry entry from the search, a captured match, a match with the decision in S5,
-no way for a new entry (``WAIT_SET``), and too few trackers (``WAIT_FREE``).
+no way for a new entry (``WAIT_SET``), and no spare credit for an eviction
+tracker (``WAIT_FREE``).
 
 Way choice
 ----------
@@ -124,8 +175,8 @@ lookup itself. A victim is evicted when ``bzd_evict`` reports ``ch_evict``
 without ``ch_fold``, and folded when it reports ``ch_fold``.
 
 A decision needs one tracker for a GetS, GetM or Upgrade and one more for an
-eviction that is not a fold. It parks with ``WAIT_FREE`` when ``free_count``,
-less the allocations of the decision in S5, is below that.
+eviction that is not a fold. The first was credited at S1, and the second is
+taken at S4 as described under Issue.
 
 Commit
 ------
@@ -148,6 +199,9 @@ Checker
 lookups in flight from the issue handshakes alone and asserts the following:
 
 * no lookup issues while the hold applies,
+* a lookup issues with the credits that its kind needs and only when they fit,
+  the credits in flight never exceed the free trackers, and a decision never
+  allocates more trackers than its credits,
 * at S4 at most one entry tracks the block, a block tracked by a block entry
   never has a region bit, and an owner has at most one region entry for the
   region,

@@ -45,10 +45,12 @@ Allocation
 
 ``srch.alloc_tid[0]`` and ``srch.alloc_tid[1]`` are the two lowest inactive
 ids, and ``srch.alloc_gen`` shows the generation that each receives. Both and
-``srch.free_count`` are read from the flip-flops, so they do not include
-trackers retiring in the same cycle. An allocation is captured at the end of
-the cycle. Slot 1 must only be used together with slot 0, and the lookup must
-not allocate more trackers than ``free_count`` shows.
+``srch.free_count`` are read from the flip-flops, so they do not include the
+tracker retiring in the same cycle, which ``srch.retiring`` shows. An
+allocation is captured at the end of the cycle. Slot 1 must only be used
+together with slot 0, and the lookup must not allocate more trackers than
+``free_count`` shows. The lookup keeps to this by crediting trackers at issue,
+as the pipeline notes describe.
 
 A tracker allocated with a count of zero and a ReadSend or GrantM follow-up
 owes that follow-up at once.
@@ -129,17 +131,22 @@ follow-up per cycle. The register holds its message until ``ready``.
 Retirement
 ----------
 
-A tracker is finished when its count is zero, no CompAck is due, and no
-follow-up is owed or waiting in an output register. One finished tracker
+A tracker is finished when its flip-flops show a count of zero, no CompAck due,
+and no follow-up owed or waiting in an output register. One finished tracker
 retires per cycle, chosen round robin from the tracker after the last one
-retired. A tracker retires in the cycle in which its CompAck is accepted when
-that is its last event, and otherwise in the cycle after its last
-acknowledgement or follow-up at the earliest. A tracker that finished in an
-earlier cycle retires ahead of one whose CompAck arrives in the current cycle.
-Its id can be allocated in the cycle after it retires. Every tracker needs at
-least one accepted message on response in, so one retirement per cycle
-keeps up with response in. The retirement is broadcast to the retry queue in
-the next cycle with the tracker's id, generation and set.
+retired. A tracker therefore retires in the cycle after its last message was
+screened, or after its follow-up left, at the earliest. A message that response
+in accepts is screened in the next cycle when no earlier message waits in the
+response-in event queue, so a tracker whose last message is its CompAck retires
+two cycles after response in accepted it.
+
+``srch.retiring`` is high in the cycle of a retirement. It is built from the
+flip-flops alone, so the issue stage can credit the retirement in the same cycle
+without a path from acknowledgement screening. The id can be allocated in the
+next cycle. Every tracker needs at least one accepted message on response in,
+so one retirement per cycle keeps up with response in. The retirement is
+broadcast to the retry queue in the next cycle with the tracker's id,
+generation and set.
 
 Retry queue
 -----------
@@ -178,8 +185,11 @@ the oldest ready entry with its request, and ``srch.rq_ready`` moves it to in
 flight. Ages are kept as a 32 by 32 matrix of older-than bits.
 
 ``srch.rq_free`` counts free entries. ``srch.rq_hold_new`` is high while any
-entry waits with WAIT_FREE. ``ctl.idle`` is high when no tracker is active and
-every entry is free.
+entry waits with WAIT_FREE. ``srch.rq_pair`` is high when the oldest ready entry
+parked with WAIT_FREE. Such an entry issues with two credits, one for its own
+tracker and one for its eviction, and S1 holds until both are free, so neither
+new requests nor younger entries take the trackers that it waits for.
+``ctl.idle`` is high when no tracker is active and every entry is free.
 
 Checkers
 --------
@@ -194,10 +204,12 @@ Checkers
 * For every active tracker, the count equals the population of the pending
   cores, or of the pending blocks for a region victim. It falls by exactly one
   per accepted acknowledgement and, once zero, stays zero until retirement.
-* A tracker retires only when finished, and a follow-up is owed only at count
-  zero.
+* A tracker retires only when it was finished at the start of the cycle, a
+  follow-up is owed only at count zero, and ``srch.retiring`` frees exactly one
+  id in the next cycle.
 * Follow-up messages hold until ``ready`` and name an active tracker and its
   generation.
 * Retry entries are never lost (free count plus used entries equals 32), their
-  ages form a strict order, every waiting entry has a live wake-up source, and
-  the issued entry is the oldest ready one.
+  ages form a strict order, every waiting entry has a live wake-up source, the
+  issued entry is the oldest ready one, and ``srch.rq_pair`` shows whether it
+  parked with WAIT_FREE.
