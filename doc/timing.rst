@@ -74,31 +74,34 @@ build above on the same RTL.
 ========= ============== ========= ============== ============
 Unit      Module         Cells     Area (um2)     Flip-flops
 ========= ============== ========= ============== ============
-ingress   bzd_ingress       33,575        4,947.7        9,204
-dirarray  bzd_dirarray     398,128      235,086.1       87,228
-lookup    bzd_lookup        43,171        5,464.3        6,559
-tracker   bzd_tracker      118,538       16,659.9       21,067
-protocol  bzd_protocol      28,816        4,060.9        6,926
-evict     bzd_evict         33,781        4,513.2        5,392
-csr       bzd_csr            3,699          523.9          837
-total                      659,714      271,256.3      137,213
+ingress   bzd_ingress       33,595        4,943.6        9,204
+dirarray  bzd_dirarray     397,668      235,129.4       87,228
+lookup    bzd_lookup        40,099        5,224.7        6,551
+tracker   bzd_tracker      115,636       16,450.7       21,067
+protocol  bzd_protocol      28,819        4,061.7        6,926
+evict     bzd_evict         34,459        4,554.3        5,392
+csr       bzd_csr            3,789          527.6          837
+total                      654,067      270,892.1      137,205
 ========= ============== ========= ============== ============
 
-After a tracker now retires in the cycle of its last CompAck, the worst
-setup path by the layout estimate runs from the response-in event queue through
-acknowledgement screening to the tracker's free count (depth 56, +6 ps). The
-per-unit path tables below are from the run before that change.
+Trackers are credited at S1 and retire from flip-flop state, so no path runs
+from acknowledgement screening to the free count or to S1. By the layout
+estimate the worst setup path runs from the response port's descriptor lock to
+``rsp_out_flit`` (depth 33, +3.2 ps). The S4 loop follows (depth 37,
++15.3 ps), then the tracker active map to the pacer of the evict unit
+(depth 35, +41.4 ps). The per-unit path tables and the speed build below are
+from an earlier run.
 
 The dirarray area includes the macros, which take 176,671 um2 of the total.
-Standard cells take 94,403 um2.
+Standard cells take 94,221 um2.
 
 =================================== ============ =====================
 Figure                              Value        Make target
 =================================== ============ =====================
 fakeram7_256x256 macros             64           ``synth``
 fakeregfile_128x64 macros           2            ``synth``
-Setup slack, layout estimate        +6 ps        ``synth``
-Worst hold slack, fast corner       +12.9 ps     ``synth``
+Setup slack, layout estimate        +3.2 ps      ``synth``
+Worst hold slack, fast corner       +13.3 ps     ``synth``
 Shortest period, speed build        1,610 ps     ``synth`` (speed)
 Setup margin at 2,780 ps, speed     1,170 ps     ``synth`` (speed)
 =================================== ============ =====================
