@@ -570,10 +570,10 @@ transaction of that block.
 The occupancy of a request is the number of cycles from its issue into S1 to
 the retirement of its tracker. A request issues into S1 four cycles before its
 decision at S5. Its tracker retires in the second cycle after the cycle in
-which its last acknowledgement or CompAck is accepted on response in, provided
-that no earlier message still waits at response in and no other tracker
-retires in that cycle. Otherwise it retires later, at most one tracker per
-cycle.
+which its last acknowledgement or CompAck is accepted on response in. This holds
+when no earlier message or Write of earlier data is still queued at response in
+and no other tracker retires in that cycle. Otherwise the tracker retires
+later, since one tracker retires per cycle.
 
 The throughput of a run is the number of requests decided from the 500th
 decided request to the 500th-from-last, divided by the cycles between those two
