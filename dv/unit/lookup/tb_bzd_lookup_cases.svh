@@ -180,8 +180,8 @@ task automatic case_fold_then_lookup(int gap, bit [SET_W-1:0] set);
   settle();
 endtask
 
-// Region entry {3} with blocks 1 to 3 and EM{3} block entries at the given indices of the same
-// region, the rest of the set locked, and the region entry touched last
+// Build a region entry {3} with blocks 1 to 3 and EM{3} block entries of the same region at the
+// given indices, lock the rest of the set and touch the region entry last
 task automatic fold_set(bit [SET_W-1:0] set, int blocks[$]);
   send(make_req(OP_GETS, 3, block_addr(set, 0, 1)));
   settle();
@@ -352,7 +352,7 @@ task automatic case_retry_queue_hold();
   settle();
 endtask
 
-// Conflict-free misses with every tracker held a fixed number of cycles. A request takes its
+// Measure conflict-free misses with every tracker held a fixed number of cycles. A request takes its
 // credit at issue and allocates four cycles later, and a retirement is credited at issue in its
 // own cycle, so the issue rate is exactly min(1, 64 / occupancy) in steady state. With a fixed
 // occupancy the issues repeat with that period, so the window spans nine times 64 requests.
@@ -393,8 +393,8 @@ task automatic case_credit_rate(int lifetime, int first_region);
   settle();
 endtask
 
-// Every tracker held, a GetS waiting for a credit and a Put behind it. The Put waits in arrival
-// order, and the GetS issues in the cycle in which the first tracker retires.
+// Hold every tracker, then offer a GetS that needs a credit and a Put behind it. The Put waits in
+// arrival order, and the GetS issues in the cycle in which the first tracker retires.
 task automatic case_credit_hold();
   bzd_req_t owner_gets = make_req(OP_GETS, 20, block_addr(10'd640, 0, 0));
   bzd_req_t held;
