@@ -153,14 +153,13 @@ module bzd_lookup_decide
 
   // Victim choice inputs. Only the hit ways are touched, since the way choice and the
   // write record already see the patched entries of the decision in S5.
-  assign locked  = s4.way_lock | ahead_locks | ue;
+  assign locked = s4.way_lock | ahead_locks | ue;
   assign touched = hit_way;
 
   // Fold targets that the decision in S5 replaced with a new entry or emptied. A target that it
   // extended, folded into or cleared a bit of keeps its owner and region, so it still takes the
   // fold. S3 already judged the candidates on the entries of the decision before that one.
-  assign replaced = ahead_decided ?
-      (s5.new_way | (s5.mod_entry.key.valid ? '0 : s5.mod_way)) : '0;
+  assign replaced = ahead_decided ? (s5.new_way | (s5.mod_entry.key.valid ? '0 : s5.mod_way)) : '0;
 
   always_comb begin
     for (int way = 0; way < NUM_WAYS; way++) begin

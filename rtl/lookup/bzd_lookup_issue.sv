@@ -81,7 +81,9 @@ module bzd_lookup_issue
 
   // Credit one tracker per tracker the lookup may allocate, two for a retry that waited
   // for free trackers
-  assign retry_need = rq_pair ? CREDIT_W'(2) : CREDIT_W'(lkp_needs_tracker(bzd_opcode_e'(rq_req.opcode)));
+  assign retry_need = rq_pair ? CREDIT_W'(2) : CREDIT_W'(lkp_needs_tracker(
+      bzd_opcode_e'(rq_req.opcode)
+  ));
   assign new_need = CREDIT_W'(lkp_needs_tracker(bzd_opcode_e'(req.opcode)));
 
   // Count free trackers beyond the credits in flight. The retirement of this cycle is added

@@ -238,7 +238,11 @@ package bzd_lookup_board_pkg;
         foreach (issued[k]) reserved += issued[k].credits;
         check(need <= s.free_count + int'(s.retiring) - reserved, $sformatf(
               "lookup needing %0d trackers issued with %0d free, retiring %0d and %0d credited",
-              need, s.free_count, s.retiring, reserved));
+              need,
+              s.free_count,
+              s.retiring,
+              reserved
+              ));
       end
       if (new_issue) begin
         issue_t i;
@@ -646,8 +650,7 @@ package bzd_lookup_board_pkg;
             if (target >= 0) dir.fold(set, target, victim.base);
           end else begin
             stat_evict++;
-            check(!fold_possible, $sformatf(
-                  "%s evicted where it should fold", entry_text(victim)));
+            check(!fold_possible, $sformatf("%s evicted where it should fold", entry_text(victim)));
             expect_evict_tracker = 1;
             evict_expect.addr = victim.base;
             evict_expect.set = SET_W'(set);
@@ -993,7 +996,9 @@ package bzd_lookup_board_pkg;
             "%0d corrected errors counted for %0d injected", ev_totals["corrected"], injected));
       check(ev_totals["array"] == int'(injected > 0) * ev_totals["corrected"], $sformatf(
             "the array reports %0d other ECC events and log records for %0d corrected errors",
-            ev_totals["array"], ev_totals["corrected"]));
+            ev_totals["array"],
+            ev_totals["corrected"]
+            ));
       check(ev_totals["evict"] == 0, "the eviction unit counts events");
       $display(
           "parks by wait kind: tracker %0d, set %0d, free %0d, none %0d; full-set decisions %0d; paced BackInvs %0d",

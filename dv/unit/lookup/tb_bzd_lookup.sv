@@ -268,10 +268,10 @@ module tb_bzd_lookup;
   end
 
   event inject_now;
-  int inject_way;
-  int inject_bank;
-  int inject_row;
-  int inject_bit;
+  int   inject_way;
+  int   inject_bank;
+  int   inject_row;
+  int   inject_bit;
 
   // Flip one stored bit of a way macro
   for (genvar way = 0; way < NUM_WAYS; way++) begin : gen_inject_way

@@ -221,8 +221,8 @@ task automatic inject_body_error(bit [SET_W-1:0] set, int index);
   inject_way = board.shadow_way(set, victim);
   check(inject_way >= 0, $sformatf("no way holds %s", entry_text(victim)));
   inject_bank = int'(set[1:0] ^ row[1:0] ^ row[3:2] ^ row[5:4] ^ row[7:6]);
-  inject_row = int'(row);
-  inject_bit = 68 + 100;
+  inject_row  = int'(row);
+  inject_bit  = 68 + 100;
   ->inject_now;
   #1;
   board.injected++;
@@ -242,7 +242,7 @@ task automatic case_fold_after_change(int gap, bit [SET_W-1:0] set, string kind)
   blocks = (kind == "fold") ? '{0, 4} : '{0};
   fold_set(set, blocks);
   case (kind)
-    "put": first = make_req(OP_PUTE, 3, block_addr(set, 0, 1));
+    "put":  first = make_req(OP_PUTE, 3, block_addr(set, 0, 1));
     "fold": first = make_req(OP_GETS, 40, block_addr(set, 20, 0));
     default: begin
       first = make_req(OP_PUTS, 60, block_addr(set, 0, 6));
@@ -257,10 +257,15 @@ task automatic case_fold_after_change(int gap, bit [SET_W-1:0] set, string kind)
           "fold after fold at gap %0d not reached: the first miss %s", gap, fold_outcome(d)));
   end
   d = first_decision_of(miss);
-  check(d.cycle >= 0 && !d.parked && d.fold && !d.evict && d.victim inside {
-        block_addr(set, 0, 0), block_addr(set, 0, 4)}, $sformatf(
-        "fold after %s at gap %0d: the miss %s, expected a fold of an EM{3} block", kind, gap,
-        fold_outcome(d)));
+  check(d.cycle >= 0 && !d.parked && d.fold && !d.evict && d.victim inside {block_addr(set, 0, 0
+        ), block_addr(set, 0, 4)}, $sformatf(
+        "fold after %s at gap %0d: the miss %s, expected a fold of an EM{3} block",
+        kind,
+        gap,
+        fold_outcome(
+            d
+        )
+        ));
   settle();
 endtask
 
@@ -368,26 +373,34 @@ task automatic case_credit_rate(int lifetime, int first_region);
   int sets[$];
   for (int set = 0; set < NUM_SETS; set++)
     if (board.dir.count(set) <= NUM_WAYS - 4) sets.push_back(set);
-  check(sets.size() >= 600, $sformatf("only %0d sets have room for the credit stream", sets.size()));
+  check(sets.size() >= 600, $sformatf("only %0d sets have room for the credit stream", sets.size()
+        ));
   for (int k = 0; k < 1200; k++)
-    stream.push_back(make_req(OP_GETS, k % 8, block_addr(SET_W'(sets[k % sets.size()]),
-                                                         first_region + k / sets.size(), 0)));
+    stream.push_back(
+        make_req(
+        OP_GETS, k % 8, block_addr(SET_W'(sets[k%sets.size()]), first_region + k / sets.size(), 0)
+        ));
   board.stub.retire_min = lifetime;
   board.stub.retire_max = lifetime;
   foreach (stream[k]) push_request(stream[k], cycle + 1);
   wait_quiet();
-  foreach (stream[k]) issue_at.push_back(issue_cycle_of.exists(stream[k]) ? issue_cycle_of[stream[k]] : NEVER);
+  foreach (stream[k])
+    issue_at.push_back(issue_cycle_of.exists(stream[k]) ? issue_cycle_of[stream[k]] : NEVER);
   issue_at.sort();
-  first = issue_at[300];
-  last = issue_at[300+9*NUM_TRACKERS];
+  first  = issue_at[300];
+  last   = issue_at[300+9*NUM_TRACKERS];
   window = last - first;
-  rate = real'(9 * NUM_TRACKERS) / real'(window);
+  rate   = real'(9 * NUM_TRACKERS) / real'(window);
   target = (occupancy <= NUM_TRACKERS) ? 1.0 : real'(NUM_TRACKERS) / real'(occupancy);
   $display("cycle %0d: occupancy %0d: %0d requests in %0d cycles, %.4f per cycle, target %.4f",
            cycle, occupancy, 9 * NUM_TRACKERS, window, rate, target);
   check(rate >= target - 1.0 / real'(window) && rate <= target + 1.0 / real'(window), $sformatf(
         "occupancy %0d: %.4f requests per cycle, expected %.4f within one request over %0d cycles",
-        occupancy, rate, target, window));
+        occupancy,
+        rate,
+        target,
+        window
+        ));
   board.stub.retire_min = 5;
   board.stub.retire_max = 40;
   settle();
@@ -412,7 +425,7 @@ task automatic case_credit_hold();
   end
   check(board.stub.free_count() == 0, "the pool did not fill");
   held = make_req(OP_GETS, 21, block_addr(10'd639, 0, 0));
-  put = make_req(OP_PUTE, 20, block_addr(10'd640, 0, 0));
+  put  = make_req(OP_PUTE, 20, block_addr(10'd640, 0, 0));
   push_request(held, 0);
   push_request(put, 0);
   repeat (60) @(negedge clk);
@@ -423,18 +436,25 @@ task automatic case_credit_hold();
   release_at = cycle + 3;
   board.stub.trk[0].retire_cycle = release_at;
   waited = 0;
-  while (!issue_cycle_of.exists(put) && waited < 200) begin
+  while (!issue_cycle_of.exists(
+      put
+  ) && waited < 200) begin
     @(negedge clk);
     waited++;
   end
   check(issue_cycle_of.exists(held) && issue_cycle_of[held] == release_at, $sformatf(
         "held GetS issued in cycle %0d, the tracker retired in cycle %0d",
-        issue_cycle_of.exists(held) ? issue_cycle_of[held] : -1, release_at));
+        issue_cycle_of.exists(
+            held
+        ) ? issue_cycle_of[held] : -1,
+        release_at
+        ));
   check(issue_cycle_of.exists(put) && issue_cycle_of[put] == release_at + 1,
         "the Put behind the held GetS did not issue right after it");
-  $display("cycle %0d: tracker retired in cycle %0d, held GetS issued in cycle %0d, Put in cycle %0d",
-           cycle, release_at, issue_cycle_of.exists(held) ? issue_cycle_of[held] : -1,
-           issue_cycle_of.exists(put) ? issue_cycle_of[put] : -1);
+  $display(
+      "cycle %0d: tracker retired in cycle %0d, held GetS issued in cycle %0d, Put in cycle %0d",
+      cycle, release_at, issue_cycle_of.exists(held) ? issue_cycle_of[held] : -1,
+      issue_cycle_of.exists(put) ? issue_cycle_of[put] : -1);
   settle();
 endtask
 

@@ -784,7 +784,8 @@ package bzd_tracker_ref_pkg;
         else if (rq[shown].ready_max == NEVER || rq[shown].ready_max > rq[shown].ready_min)
           rq[shown].ready_max = rq[shown].ready_min;
         check(s.rq_pair == (rq[shown].wait_on.kind == WAIT_FREE), c, $sformatf(
-              "rq_pair %0d for an entry that waited on %s", s.rq_pair, wait_text(rq[shown].wait_on)));
+              "rq_pair %0d for an entry that waited on %s", s.rq_pair, wait_text(rq[shown].wait_on)
+              ));
         if (rq[shown].id_known) begin
           check(rq[shown].id == s.rq_id, c, $sformatf(
                 "retry entry id %0d, expected %0d", s.rq_id, rq[shown].id));
