@@ -82,13 +82,7 @@ protocol  bzd_protocol      28,665        4,052.2        6,926
 evict     bzd_evict         33,767        4,487.4        5,392
 csr       bzd_csr            3,781          526.5          837
 total                      413,255      234,497.4       60,557
-========= ============== ========= ============== ============
-
-The dirarray area includes the macros, which take 176,671 um2 of the total.
-Standard cells take 57,826 um2, of which the dirarray has 21,825 um2. Most of
-the dirarray flip-flops hold the 40 lane entries of the write buffer and the
-codewords and syndromes that S2 registers for S3.
-
+========= ============== ========= ============== =====
 =================================== ============ =====================
 Figure                              Value        Make target
 =================================== ============ =====================
