@@ -175,8 +175,16 @@ module bzd_tracker_chk
       region_last         <= (trk[i].kind == TRK_EVICT_REGION);
       count_last          <= count;
       decrement_last      <= decrement;
-      active_last         <= active[i];
       finished_last       <= finished;
+    end
+
+    // Clear the active history in reset, since reset ends every tracker unfinished
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        active_last <= 1'b0;
+      end else begin
+        active_last <= active[i];
+      end
     end
 
     // Remember the BackInvs reported for this allocation
@@ -308,7 +316,6 @@ bind bzd_tracker bzd_tracker_chk u_bzd_tracker_chk (
     .update_valid  (update_valid),
     .update_tid    (update_tid),
     .update_count  (update_count),
-    .update_compack(update_compack),
     .sent_valid    (sent.valid),
     .sent_tracker  (sent.tid),
     .sent_gen      (sent.gen),
