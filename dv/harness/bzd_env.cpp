@@ -360,6 +360,7 @@ void Env::process_edge() {
     Message msg = decode_header(sample_.snoop_flit);
     if (verbose) std::printf("%8llu snoop out %s\n", (unsigned long long)cycle_, msg.str().c_str());
     model.snoop_out(cycle_, msg);
+    ack_delay.sent(cycle_, msg);
     seen_snoops.push_back(msg);
     if (seen_snoops.size() > 64) seen_snoops.erase(seen_snoops.begin());
     if (snoop_hook) snoop_hook(msg);
@@ -375,6 +376,7 @@ void Env::process_edge() {
     Message msg = decode_header(sample_.response_flit);
     if (verbose) std::printf("%8llu response out %s\n", (unsigned long long)cycle_, msg.str().c_str());
     model.response_out(cycle_, msg);
+    ack_delay.sent(cycle_, msg);
     if (msg.dst < kCores) mesh.send(Channel::ResponseOut, msg);
     uint64_t delay = static_cast<uint64_t>(chance(knobs.credit_late_rate) ? knobs.credit_late_delay : knobs.credit_delay);
     response_credit_times_.push_back(cycle_ + delay);
@@ -388,6 +390,7 @@ void Env::process_edge() {
     llc_transfer_cycles_.push_back(cycle_);
     if (verbose) std::printf("%8llu llc %s\n", (unsigned long long)cycle_, sample_.llc_cmd.str().c_str());
     model.llc_request(cycle_, sample_.llc_cmd);
+    ack_delay.sent(cycle_, sample_.llc_cmd);
     llc.accept(cycle_, sample_.llc_cmd);
     if (sample_.llc_cmd.op == LLC_WRITE) dirty_blocks_.insert(sample_.llc_cmd.addr);
   }
@@ -412,7 +415,13 @@ void Env::process_edge() {
       response_in_.active = false;
       note_progress();
       if (verbose) std::printf("%8llu response in %s\n", (unsigned long long)cycle_, response_in_.msg.str().c_str());
+      uint32_t rejected = model.counter(CNT_REJECT);
       model.response(cycle_, response_in_.msg);
+      int64_t delay = model.counter(CNT_REJECT) == rejected ? ack_delay.accepted(cycle_, response_in_.msg) : -1;
+      if (delay > static_cast<int64_t>(kAckDelayLimit)) {
+        fail(response_in_.msg.str() + " accepted " + std::to_string(delay) + " cycles after its snoop or grant, " +
+             std::to_string(kAckDelayLimit) + " allowed");
+      }
       dirty_blocks_.insert(response_in_.msg.addr);
     }
   }

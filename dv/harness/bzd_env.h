@@ -14,6 +14,7 @@
 #include <unordered_map>
 #include <vector>
 
+#include "bzd_ackdelay.h"
 #include "bzd_ref_model.h"
 
 class Vbzd_top;
@@ -277,6 +278,7 @@ class Env {
   std::vector<Message> seen_snoops;
   std::function<void(const Decision&)> decision_hook;
   std::function<void(const Message&)> snoop_hook;
+  AckDelay ack_delay;
 
   // DPI entry
   void trace(const Decision& decision);

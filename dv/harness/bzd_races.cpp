@@ -17,7 +17,7 @@ namespace {
 constexpr uint64_t kStormBound = 4000;
 constexpr int kAckBound = 200;
 constexpr int kRetryEntries = 32;
-constexpr int kLockHold = 1500;
+constexpr int kLockHold = kLongestHold;
 
 std::string hex(uint64_t value) {
   char text[24];
@@ -67,6 +67,7 @@ bool start(Env& env) {
 
 bool finish(Env& env, const Covers& covers, const std::string& what, uint64_t limit = 60000) {
   env.drain(limit);
+  env.ack_delay.report();
   covers.check(env);
   env.check_registers();
   bool ok = !env.failed();

@@ -45,6 +45,7 @@ bool start(Env& env) {
 
 bool finish(Env& env, const char* what) {
   env.drain();
+  env.ack_delay.report();
   bool ok = !env.failed();
   std::printf("%s %s\n", ok ? "PASS" : "FAIL", what);
   return ok;
@@ -255,7 +256,7 @@ bool same_set_fold_then_lookup(uint64_t seed, int gap) {
   // Lock the other ways with requests whose CompAck is slow
   for (int way = env.model.set_occupancy(set); way < kWays; ++way) {
     int core = 60 + way;
-    env.knobs.extra_to_home[core] = 3000;
+    env.knobs.extra_to_home[core] = kLongestHold;
     env.caches[core]->load(env.address(set, 0x400 + way, 0), 2);
   }
   env.run(60);
@@ -507,28 +508,42 @@ bool latency(uint64_t seed) {
 
 // Throughput of conflict-free GetS and GetM with LLC hits
 
-struct Stream {
+// Requests decided at each end of a throughput run that lie outside its window
+constexpr size_t kWindowMargin = 500;
+
+// Cycles from a request's issue into S1 to its decision at S5
+constexpr uint64_t kIssueToDecision = 4;
+
+struct SweepPoint {
   const char* name;
-  int llc_latency;
-  int mesh_latency;
-  int set_mode;  // 0 spread, 1 one bank, 2 stride of four
+  int compack_delay;
+  bool one_bank;
 };
 
-bool throughput_case(uint64_t seed, const Stream& stream, int requests) {
+bool throughput_point(uint64_t seed, const SweepPoint& point) {
   Knobs knobs = directed_knobs();
-  knobs.llc_latency_min = knobs.llc_latency_max = stream.llc_latency;
-  knobs.mesh_base = stream.mesh_latency;
+  knobs.llc_latency_min = knobs.llc_latency_max = 8;
+  knobs.mesh_base = 4;
   knobs.watchdog = 50000;
+  for (int core = 0; core < kCores; ++core) knobs.extra_to_home[core] = point.compack_delay;
   Env env(knobs, seed, "throughput");
   if (!start(env)) return false;
 
+  // Sets of the stream, all of them or those of bank 0, with at most 15 regions each so that nothing is evicted
   std::vector<int> sets;
   for (int set = 0; set < kSets; ++set) {
-    int bank = (set ^ (set >> 2) ^ (set >> 4) ^ (set >> 6) ^ (set >> 8)) & 3;
-    if (stream.set_mode == 0 || (stream.set_mode == 1 && bank == 0) || (stream.set_mode == 2 && set % 4 == 0)) {
-      sets.push_back(set);
-    }
+    if (!point.one_bank || bank_of(set) == 0) sets.push_back(set);
   }
+  int requests = static_cast<int>(std::min<size_t>(4000, sets.size() * (kWays - 1)));
+
+  // Decision and retirement of every request, by block, since no block is requested twice
+  std::vector<std::pair<uint64_t, Addr>> decisions;
+  std::map<Addr, uint64_t> retired;
+  env.decision_hook = [&](const Decision& d) {
+    if (!d.parked && is_request(d.opcode)) decisions.push_back({env.cycle(), d.addr});
+  };
+  env.model.on_retire([&](const RetireInfo& info) { retired[info.addr] = info.retired; });
+
   int issued = 0;
   int core = 0;
   uint64_t start_cycle = env.cycle();
@@ -546,40 +561,59 @@ bool throughput_case(uint64_t seed, const Stream& stream, int requests) {
   env.drain(200000);
   uint64_t cycles = env.cycle() - start_cycle;
 
-  // Steady state between a quarter and three quarters of the decisions
-  const auto& decided = env.stats.decide_cycles;
-  double rate = 0.0;
-  if (decided.size() > 8) {
-    size_t low = decided.size() / 4;
-    size_t high = 3 * decided.size() / 4;
-    rate = static_cast<double>(high - low) / static_cast<double>(decided[high] - decided[low]);
+  // Window from the 500th decided request to the 500th from last
+  if (decisions.size() < 2 * kWindowMargin + 2) {
+    env.fail("only " + std::to_string(decisions.size()) + " requests decided, too few for the window");
+    return finish(env, point.name);
   }
-  double occupancy = env.model.mean_occupancy();
-  double ideal = std::min(1.0, 64.0 / std::max(occupancy, 1.0));
-  if (stream.set_mode == 1) ideal = std::min(ideal, 0.5);
-  double required = 0.95 * ideal;
-  std::printf("  %-28s occupancy %6.1f cycles, %.3f requests per cycle, %.3f required, %.1f trackers in use\n",
-              stream.name, occupancy, rate, required, rate * occupancy);
+  size_t first = kWindowMargin - 1;
+  size_t last = decisions.size() - kWindowMargin;
+  uint64_t window = decisions[last].first - decisions[first].first;
+  double rate = static_cast<double>(last - first) / static_cast<double>(window);
+  double occupancy_sum = 0.0;
+  size_t measured = 0;
+  for (size_t index = first; index <= last; ++index) {
+    auto it = retired.find(decisions[index].second);
+    if (it == retired.end()) {
+      env.fail("request for " + hex(decisions[index].second) + " never retired");
+      continue;
+    }
+    occupancy_sum += static_cast<double>(it->second - (decisions[index].first - kIssueToDecision));
+    ++measured;
+  }
+  double occupancy = measured ? occupancy_sum / static_cast<double>(measured) : 0.0;
+  double target = std::min(point.one_bank ? 0.5 : 1.0, 64.0 / std::max(occupancy, 1.0));
+  double pass_line = target - 1.0 / static_cast<double>(window);
+  std::printf("  %-22s CompAck delay %3d: occupancy %6.1f cycles, throughput %.4f, target %.4f, pass line %.4f"
+              " (%zu requests over %llu cycles)\n",
+              point.name, point.compack_delay, occupancy, rate, target, pass_line, last - first,
+              static_cast<unsigned long long>(window));
   const char* ports[5] = {"request in", "snoop out", "response out", "LLC request", "response in"};
   std::printf("   port use:");
   for (int port = 0; port < 5; ++port) {
     std::printf(" %s %.2f", ports[port], static_cast<double>(env.stats.flits[port]) / static_cast<double>(cycles));
   }
   std::printf(" flits per cycle\n");
-  if (rate < required) env.fail(std::string(stream.name) + ": throughput below the requirement");
-  return finish(env, stream.name);
+  if (env.model.cover(COV_BLOCK_EVICT_S) || env.model.cover(COV_BLOCK_EVICT_EM) || env.model.cover(COV_REGION_EVICT) ||
+      env.model.cover(COV_FORWARD)) {
+    env.fail("the stream was not conflict-free: it evicted or forwarded");
+  }
+  if (rate < pass_line) {
+    env.fail(std::string(point.name) + ": throughput " + std::to_string(rate) + " below the pass line " +
+             std::to_string(pass_line));
+  }
+  return finish(env, point.name);
 }
 
 bool throughput(uint64_t seed) {
-  static const Stream streams[] = {
-      {"occupancy below 64", 20, 8, 0},
-      {"occupancy at 64", 43, 10, 0},
-      {"occupancy about 128", 103, 12, 0},
-      {"stride of four sets", 20, 8, 2},
-      {"one-bank stream", 20, 8, 1},
+  static const SweepPoint points[] = {
+      {"occupancy about 32", 11, false},  {"occupancy about 60", 39, false},
+      {"occupancy about 64", 43, false},  {"occupancy about 96", 75, false},
+      {"occupancy about 128", 107, false}, {"occupancy about 192", 171, false},
+      {"one-bank stream", 11, true},
   };
   bool ok = true;
-  for (const auto& stream : streams) ok &= throughput_case(seed, stream, 3000);
+  for (const auto& point : points) ok &= throughput_point(seed, point);
   return ok;
 }
 

@@ -495,6 +495,42 @@ std::vector<std::string> RefModel::leftovers() const {
   return lines;
 }
 
+bool RefModel::region_evicting(Addr block) const {
+  for (const auto& [id, txn] : txns_) {
+    if (txn.kind == Kind::EvictRegion && region_base(block, txn.rlog) == txn.addr) return true;
+  }
+  return false;
+}
+
+bool RefModel::evicting_from(Addr block, int core) const {
+  for (const auto& [id, txn] : txns_) {
+    if (txn.kind == Kind::EvictBlock && txn.addr == block && txn.pending[core]) return true;
+    if (txn.kind == Kind::EvictRegion && region_base(block, txn.rlog) == txn.addr && txn.owner == core &&
+        (txn.pending_blocks & block_bit(block))) {
+      return true;
+    }
+  }
+  return false;
+}
+
+bool RefModel::forward_pending(Addr block, int core) const {
+  for (const auto& [id, txn] : txns_) {
+    if (txn.kind == Kind::Request && txn.forward && txn.addr == block && txn.pending[core]) return true;
+  }
+  return false;
+}
+
+bool RefModel::set_fully_locked(int set) const {
+  const auto& entries = sets_[static_cast<size_t>(set)];
+  if (static_cast<int>(entries.size()) < kWays) return false;
+  for (const Entry& entry : entries) {
+    bool locked = tracks_active_block(entry);
+    for (const auto& [id, txn] : txns_) locked |= txn.entries.count(entry.id) != 0;
+    if (!locked) return false;
+  }
+  return true;
+}
+
 double RefModel::mean_occupancy() const {
   return retired_requests_ ? static_cast<double>(occupancy_sum_) / static_cast<double>(retired_requests_) : 0.0;
 }
@@ -604,6 +640,7 @@ void RefModel::maybe_retire(uint64_t txn_id, uint64_t cycle) {
   if (txn.kind == Kind::Request) {
     ++retired_requests_;
     occupancy_sum_ += cycle - txn.decided;
+    if (retire_) retire_({txn.request_id, txn.opcode, txn.addr, txn.decided, cycle});
     recently_retired_.push_back({cycle, txn.addr, txn.entries});
     while (!recently_retired_.empty() && recently_retired_.front().cycle + kRetireWindow < cycle) {
       recently_retired_.pop_front();
@@ -741,6 +778,7 @@ void RefModel::match(Port port, uint64_t cycle, const Message* msg, const LlcCom
       }
       ++txn.backinvs_sent;
       txn.last_backinv = cycle;
+      txn.sent_blocks |= msg->mask;
     }
     txn.sent_any = true;
   }
@@ -879,7 +917,7 @@ void RefModel::response(uint64_t cycle, const Message& msg) {
         accepted = txn->pending[src] && msg.addr == txn->addr && msg.mask == txn->evict_mask;
       } else if (txn->kind == Kind::EvictRegion) {
         accepted = src == txn->owner && msg.addr == txn->addr && popcount16(msg.mask) == 1 &&
-                   (msg.mask & txn->pending_blocks) == msg.mask;
+                   (msg.mask & txn->pending_blocks & txn->sent_blocks) == msg.mask;
         if (accepted) txn->pending_blocks &= static_cast<uint16_t>(~msg.mask);
       }
       if (accepted && txn->kind != Kind::EvictRegion) {
@@ -1335,6 +1373,7 @@ bool RefModel::place_victim(uint64_t cycle, const Decision& d, std::vector<Entry
   if (target != set.end() && !involved(*target, cycle) && !touched.count(target->id)) {
     fail(cycle, "victim of " + d.str() + " was evicted where the specification folds it into the owner's region entry");
   }
+  if (target != set.end()) ++folds_lost_;
   Entry gone = *victim;
   set.erase(victim);
   evict_entry(cycle, gone);

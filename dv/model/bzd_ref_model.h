@@ -257,6 +257,15 @@ struct MatchInfo {
   int request_opcode = 0;
 };
 
+// Reported when a request transaction retires
+struct RetireInfo {
+  uint64_t request_id = 0;
+  int opcode = 0;
+  Addr addr = 0;
+  uint64_t decided = 0;
+  uint64_t retired = 0;
+};
+
 struct ErrorLog {
   bool valid = false;
   bool overflow = false;
@@ -294,11 +303,13 @@ class RefModel {
  public:
   using FailureHandler = std::function<void(const std::string&)>;
   using MatchHandler = std::function<void(const MatchInfo&)>;
+  using RetireHandler = std::function<void(const RetireInfo&)>;
 
   explicit RefModel(int home_id, Mode mode = Mode{});
 
   void on_failure(FailureHandler handler) { failure_ = std::move(handler); }
   void on_match(MatchHandler handler) { match_ = std::move(handler); }
+  void on_retire(RetireHandler handler) { retire_ = std::move(handler); }
 
   // Inputs of the slice, in the order the harness saw them
   void request(uint64_t cycle, const Message& msg);
@@ -347,6 +358,13 @@ class RefModel {
   // Region-bit invariant: every block under R{o} is held by o alone
   std::vector<Addr> region_blocks() const;
 
+  // Transient state that the race cover points look at
+  bool region_evicting(Addr block) const;
+  bool evicting_from(Addr block, int core) const;
+  bool forward_pending(Addr block, int core) const;
+  bool set_fully_locked(int set) const;
+  uint64_t folds_lost() const { return folds_lost_; }
+
  private:
   struct Entry {
     uint64_t id = 0;
@@ -389,6 +407,7 @@ class RefModel {
     bool compack_first = false;
     std::set<uint64_t> entries;
     int backinvs_sent = 0;
+    uint16_t sent_blocks = 0;
     uint64_t last_backinv = 0;
     bool sent_any = false;
   };
@@ -439,6 +458,7 @@ class RefModel {
   bool flush_expected_ = false;
   FailureHandler failure_;
   MatchHandler match_;
+  RetireHandler retire_;
 
   std::vector<std::vector<Entry>> sets_;
   std::map<uint64_t, Txn> txns_;
@@ -466,6 +486,7 @@ class RefModel {
   uint64_t retired_requests_ = 0;
   uint64_t decided_requests_ = 0;
   uint64_t occupancy_sum_ = 0;
+  uint64_t folds_lost_ = 0;
 };
 
 }  // namespace bzd

@@ -562,6 +562,52 @@ Addr foldable_set(Bench& bench, int set) {
   return blk;
 }
 
+// An owner's InvAck for a block of a region victim whose BackInv has not been sent is rejected
+void region_victim_early_ack() {
+  Bench bench;
+  int set = 12;
+  for (int way = 0; way < kWays; ++way) own(bench, way, bench.addr(set, 0x100 + way, 0), 1);
+  own(bench, 0, bench.addr(set, 0x100, 3), 2);
+  Addr a = bench.addr(set, 0x300, 0);
+  Message msg = bench.request(OP_GETS, 40, a, 1);
+  bench.model.request(bench.cycle++, msg);
+  Decision d = bench.decision(msg, HIT_NONE);
+  d.evict = true;
+  d.victim_region = true;
+  d.victim_addr = bench.addr(set, 0x100, 0);
+  d.victim_owner = 0;
+  d.victim_mask = static_cast<uint16_t>(0x9 << (d.victim_addr & 15));
+  bench.model.decide(bench.cycle++, d);
+  auto snoops = bench.model.expectations(Port::Snoop);
+  check(snoops.size() == 2, "one BackInv per present block");
+  if (snoops.size() != 2) return;
+
+  // First BackInv out, then acknowledgements for the block whose BackInv is still to come
+  int tracker = 31;
+  Message first = snoops[0].msg;
+  first.tracker = tracker;
+  bench.model.snoop_out(bench.cycle, first);
+  bench.cycle += 10;
+  Message second = snoops[1].msg;
+  second.tracker = tracker;
+  bench.ack_raw(OP_INVACK, 0, tracker, 0, d.victim_addr, second.mask);
+  check(bench.model.counter(CNT_REJECT) == 1, "early InvAck rejected");
+  check(bench.model.error_log().type == LOG_ACK && bench.model.error_log().source == 0,
+        "early InvAck logged as type 6 with its source");
+  check(bench.model.awaits(bench.addr(set, 0x100, 3), 0), "the block of the early InvAck stays pending");
+  bench.ack_raw(OP_INVACK, 0, tracker, 0, d.victim_addr, first.mask);
+  check(bench.model.block_locked(d.victim_addr), "region stays locked while a BackInv is unsent");
+  bench.model.snoop_out(bench.cycle++, second);
+  bench.cycle += 10;
+  bench.ack_raw(OP_INVACK, 0, tracker, 0, d.victim_addr, second.mask);
+  check(bench.model.counter(CNT_REJECT) == 1, "InvAck after its BackInv accepted");
+  check(!bench.model.block_locked(d.victim_addr), "lock released after the last InvAck");
+  auto rest = bench.send_all();
+  check(has_llc(rest.llc, LLC_READSEND, a, 40, GRANT_E), "the request itself is served");
+  bench.ack(OP_COMPACK, 40, a);
+  finish("early owner InvAck on a region victim", bench);
+}
+
 void fold_victim() {
   Bench bench;
   int set = 12;
@@ -792,6 +838,7 @@ int main() {
   upgrade_sole_sharer();
   put_cases();
   region_victim();
+  region_victim_early_ack();
   fold_victim();
   evict_instead_of_fold_is_caught();
   lazy_merge_off_evicts();
