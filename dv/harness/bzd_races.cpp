@@ -7,6 +7,7 @@
 #include <map>
 #include <string>
 
+#include "bzd_cover.h"
 #include "bzd_env.h"
 #include "bzd_regs.h"
 
@@ -14,15 +15,27 @@ namespace bzd {
 
 namespace {
 
-constexpr uint64_t kStormBound = 4000;
-constexpr int kAckBound = 200;
-constexpr int kRetryEntries = 32;
 constexpr int kLockHold = kLongestHold;
 
 std::string hex(uint64_t value) {
   char text[24];
   std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
   return text;
+}
+
+}  // namespace
+
+void Covers::check(Env& env) const {
+  std::printf("  cover points:");
+  const char* separator = " ";
+  for (const auto& [name, count] : counts_) {
+    std::printf("%s%s %llu", separator, name.c_str(), static_cast<unsigned long long>(count));
+    separator = ", ";
+  }
+  std::printf("\n");
+  for (const auto& [name, count] : counts_) {
+    if (count == 0) env.fail("cover point not reached: " + name);
+  }
 }
 
 // Fixed latencies, so that a hook can place a message between two others
@@ -38,34 +51,12 @@ Knobs race_knobs() {
   return knobs;
 }
 
-// Named cover points of one run, each of which must be reached
-class Covers {
- public:
-  void want(const std::string& name) { counts_.emplace(name, 0); }
-  void hit(const std::string& name) { ++counts_[name]; }
-  void check(Env& env) const {
-    std::printf("  cover points:");
-    const char* separator = " ";
-    for (const auto& [name, count] : counts_) {
-      std::printf("%s%s %llu", separator, name.c_str(), static_cast<unsigned long long>(count));
-      separator = ", ";
-    }
-    std::printf("\n");
-    for (const auto& [name, count] : counts_) {
-      if (count == 0) env.fail("cover point not reached: " + name);
-    }
-  }
-
- private:
-  std::map<std::string, uint64_t> counts_;
-};
-
-bool start(Env& env) {
+bool start_race(Env& env) {
   env.reset();
   return env.wait_ready();
 }
 
-bool finish(Env& env, const Covers& covers, const std::string& what, uint64_t limit = 60000) {
+bool finish_race(Env& env, const Covers& covers, const std::string& what, uint64_t limit) {
   env.drain(limit);
   env.ack_delay.report();
   covers.check(env);
@@ -99,7 +90,7 @@ void reload(Env& env, int core, Addr addr) {
 
 // Fill the free ways of a set, leaving keep ways free, with entries whose CompAck is held back, so their ways stay
 // locked and the next miss must take the one unlocked entry
-void lock_free_ways(Env& env, int set, int first_core, uint32_t upper, int keep = 0) {
+void lock_free_ways(Env& env, int set, int first_core, uint32_t upper, int keep) {
   int free = kWays - env.model.set_occupancy(set) - keep;
   std::printf("  locking %d ways of set %d for %d cycles\n", free, set, kLockHold);
   for (int index = 0; index < free; ++index) {
@@ -126,6 +117,11 @@ void make_block_owner(Env& env, int owner, int helper, Addr addr) {
   if (env.model.record(addr).state != DirState::EM) env.fail("setup: block is " + env.model.record(addr).str());
 }
 
+namespace {
+
+constexpr uint64_t kStormBound = 4000;
+constexpr int kAckBound = 200;
+constexpr int kRetryEntries = 32;
 // Requests and acknowledgements as request in and response in accept them. The mesh hands messages to each port
 // in order, so the message that leaves a port's queue is the next one that the port accepts.
 class PortWatch {
@@ -260,7 +256,7 @@ bool victim_gets(uint64_t seed, int gap, bool present) {
                 present ? "present" : "absent");
   std::printf("-- %s\n", what);
   Env env(race_knobs(), seed, "race_victim_gets");
-  if (!start(env)) return false;
+  if (!start_race(env)) return false;
   Covers covers;
   covers.want("region victim chosen");
   covers.want("GetS decided 1 to 4 cycles after the eviction");
@@ -310,7 +306,7 @@ bool victim_gets(uint64_t seed, int gap, bool present) {
   expect_state(env, second, target, LineState::E, "GetS behind an evicted region");
   expect_state(env, owner, target, LineState::I, "owner after its region eviction");
   expect_memory(env, env.address(set, 0x60, 1), "dirty block of the evicted region");
-  return finish(env, covers, what);
+  return finish_race(env, covers, what);
 }
 
 // A PutM crosses a directory-induced invalidation
@@ -323,7 +319,7 @@ bool putm_backinv(uint64_t seed, Cross cross) {
   std::string what = std::string("PutM crossing a BackInv, ") + names[static_cast<int>(cross)];
   std::printf("-- %s\n", what.c_str());
   Env env(race_knobs(), seed, "race_putm_backinv");
-  if (!start(env)) return false;
+  if (!start_race(env)) return false;
   Covers covers;
   covers.want("PutM sent with a BackInv in flight");
   covers.want("WbData from the writeback buffer");
@@ -370,7 +366,7 @@ bool putm_backinv(uint64_t seed, Cross cross) {
     expect_memory(env, addr, "PutM crossing a BackInv");
     reload(env, 100, addr);
   }
-  return finish(env, covers, what);
+  return finish_race(env, covers, what);
 }
 
 // A PutE or PutM crosses a forward
@@ -382,7 +378,7 @@ bool put_forward(uint64_t seed, Holding holding, bool exclusive) {
   std::string what = std::string(names[static_cast<int>(holding)]) + " crossing " + (exclusive ? "FwdGetM" : "FwdGetS");
   std::printf("-- %s\n", what.c_str());
   Env env(race_knobs(), seed, "race_put_forward");
-  if (!start(env)) return false;
+  if (!start_race(env)) return false;
   Covers covers;
   covers.want("Put sent with a forward in flight");
   covers.want("Put parked behind the forward");
@@ -435,7 +431,7 @@ bool put_forward(uint64_t seed, Holding holding, bool exclusive) {
   env.caches[23]->store(addr);
   env.drain();
   reload(env, 24, addr);
-  return finish(env, covers, what);
+  return finish_race(env, covers, what);
 }
 
 // The owner's region entry is locked, so its EM block victim is evicted, not folded
@@ -444,7 +440,7 @@ bool merge_locked(uint64_t seed) {
   std::string what = "EM block victim whose fold target is locked";
   std::printf("-- %s\n", what.c_str());
   Env env(race_knobs(), seed, "race_merge_locked");
-  if (!start(env)) return false;
+  if (!start_race(env)) return false;
   Covers covers;
   covers.want("block victim evicted beside a locked fold target");
   int set = 120;
@@ -485,7 +481,7 @@ bool merge_locked(uint64_t seed) {
   expect_state(env, owner, block, LineState::I, "owner of the evicted block");
   expect_memory(env, block, "evicted dirty block");
   reload(env, 100, block);
-  return finish(env, covers, what);
+  return finish_race(env, covers, what);
 }
 
 // Evict a full, dirty 16-block region
@@ -497,7 +493,7 @@ bool full_region(uint64_t seed, int rlog, int pace) {
   std::snprintf(what, sizeof what, "full dirty %d-block region victim, PACE %d", size, pace);
   std::printf("-- %s\n", what);
   Env env(race_knobs(), seed, "race_full_region");
-  if (!start(env)) return false;
+  if (!start_race(env)) return false;
   Covers covers;
   covers.want("full region victim");
   covers.want("request parked behind the region lock");
@@ -584,7 +580,96 @@ bool full_region(uint64_t seed, int rlog, int pace) {
   }
   for (Addr addr : blocks) expect_memory(env, addr, "full region victim");
   expect_state(env, waiter, waited, LineState::E, "request behind the region lock");
-  return finish(env, covers, what);
+  return finish_race(env, covers, what);
+}
+
+// Hostile early InvAcks from the owner of a paced region victim, for blocks whose BackInv has not been sent
+
+bool early_invack(uint64_t seed, bool every_block) {
+  const int pace = 20;
+  const int size = 8;
+  std::string what = std::string("early owner InvAck on a region victim, ") +
+                     (every_block ? "every block not yet snooped" : "one block not yet snooped");
+  std::printf("-- %s\n", what.c_str());
+  Env env(race_knobs(), seed, "race_early_invack");
+  if (!start_race(env)) return false;
+  Covers covers;
+  covers.want("early InvAck sent");
+  covers.want("block still snooped after its early InvAck");
+  covers.want("request parked behind the region lock");
+  env.write_reg(BZD_PACE_OFFSET, pace);
+  env.model.set_pace(pace);
+
+  int set = 140 + every_block;
+  int owner = 9;
+  std::vector<Addr> blocks;
+  for (int block = 0; block < size; ++block) {
+    blocks.push_back(env.address(set, 0x67, block));
+    env.caches[owner]->store(blocks.back());
+  }
+  env.drain();
+  lock_free_ways(env, set, 40, 0x100);
+
+  Addr base = blocks[0];
+  uint16_t snooped = 0;
+  uint16_t early = 0;
+  int backinvs = 0;
+  uint32_t rejected = env.model.counter(CNT_REJECT);
+  env.snoop_hook = [&](const Message& msg) {
+    if (msg.opcode != OP_BACKINV || msg.dst != owner || group_base(msg.addr) != group_base(base)) return;
+    ++backinvs;
+    if (early & msg.mask) covers.hit("block still snooped after its early InvAck");
+    snooped |= msg.mask;
+    if (backinvs != 1) return;
+
+    // Acknowledge blocks whose BackInv has not been sent, the nearest of them a pacing interval away
+    for (int index = 15; index >= 0; --index) {
+      uint16_t bit = static_cast<uint16_t>(1u << index);
+      if (!(region_group_mask(base, 3) & bit) || (snooped & bit)) continue;
+      Message ack;
+      ack.opcode = OP_INVACK;
+      ack.src = owner;
+      ack.dst = env.knobs.home_id;
+      ack.tracker = msg.tracker;
+      ack.gen = msg.gen;
+      ack.addr = msg.addr;
+      ack.mask = bit;
+      env.mesh.send(Channel::ResponseIn, ack, 2);
+      early |= bit;
+      covers.hit("early InvAck sent");
+      if (!every_block) break;
+    }
+  };
+
+  int waiter = 78;
+  Addr waited = blocks[6];
+  uint64_t evicted = 0;
+  env.decision_hook = [&](const Decision& d) {
+    if (d.evict && d.victim_region && d.victim_addr == base && !evicted) {
+      evicted = env.cycle();
+      env.caches[waiter]->load(waited, 1);
+    }
+    if (d.src == waiter && d.addr == waited && d.parked && env.model.block_locked(d.addr)) {
+      covers.hit("request parked behind the region lock");
+    }
+  };
+  uint64_t writebacks = env.model.cover(COV_WRITEBACK);
+  env.caches[90]->load(env.address(set, 0x200, 0), 2);
+  env.drain();
+
+  uint32_t early_rejected = env.model.counter(CNT_REJECT) - rejected;
+  uint64_t wbdata = env.model.cover(COV_WRITEBACK) - writebacks;
+  std::printf("  %d BackInvs, %d early InvAcks, %u rejected by the model, %llu WbData\n", backinvs,
+              __builtin_popcount(early), early_rejected, static_cast<unsigned long long>(wbdata));
+  if (early_rejected != static_cast<uint32_t>(__builtin_popcount(early))) {
+    env.fail("the model did not reject every early InvAck");
+  }
+  if (backinvs != size || wbdata != static_cast<uint64_t>(size)) env.fail("expected one BackInv and one WbData per block");
+  for (Addr addr : blocks) expect_memory(env, addr, "region victim with early InvAcks");
+  expect_state(env, waiter, waited, LineState::E, "request behind the region lock");
+  for (Addr addr : blocks) expect_state(env, owner, addr, LineState::I, "owner after its region eviction");
+  reload(env, 101, blocks[7]);
+  return finish_race(env, covers, what);
 }
 
 // Demotion while the owner's Put is in flight
@@ -594,7 +679,7 @@ bool demotion_put(uint64_t seed, int gap, bool dirty) {
   std::snprintf(what, sizeof what, "demotion with the owner's %s %d cycles behind", dirty ? "PutM" : "PutE", gap);
   std::printf("-- %s\n", what);
   Env env(race_knobs(), seed, "race_demotion_put");
-  if (!start(env)) return false;
+  if (!start_race(env)) return false;
   Covers covers;
   covers.want("demotion");
   covers.want("Put parked behind the forward");
@@ -624,7 +709,7 @@ bool demotion_put(uint64_t seed, int gap, bool dirty) {
   env.caches[32]->store(addr);
   env.drain();
   reload(env, 33, addr);
-  return finish(env, covers, what);
+  return finish_race(env, covers, what);
 }
 
 // An Upgrade crosses an Inv, from a GetM or from the eviction of an S block
@@ -633,7 +718,7 @@ bool upgrade_inv(uint64_t seed, bool eviction) {
   std::string what = std::string("Upgrade crossing an Inv of ") + (eviction ? "an S block victim" : "a GetM");
   std::printf("-- %s\n", what.c_str());
   Env env(race_knobs(), seed, "race_upgrade_inv");
-  if (!start(env)) return false;
+  if (!start_race(env)) return false;
   Covers covers;
   covers.want("Upgrade sent with an Inv in flight");
   covers.want("Upgrade served as GetM");
@@ -670,7 +755,7 @@ bool upgrade_inv(uint64_t seed, bool eviction) {
   expect_state(env, second, addr, LineState::I, "other sharer");
   if (!eviction) expect_state(env, writer, addr, LineState::I, "earlier writer");
   reload(env, 37, addr);
-  return finish(env, covers, what);
+  return finish_race(env, covers, what);
 }
 
 // Two cores alternate stores inside one region
@@ -681,7 +766,7 @@ bool alternating(uint64_t seed) {
   Knobs knobs = race_knobs();
   knobs.mesh_jitter = 6;
   Env env(knobs, seed, "race_alternating");
-  if (!start(env)) return false;
+  if (!start_race(env)) return false;
   Covers covers;
   covers.want("forward between the two cores");
   covers.want("two region entries of one region");
@@ -705,7 +790,7 @@ bool alternating(uint64_t seed) {
   env.drain();
   if (env.model.cover(COV_FORWARD) > forwards) covers.hit("forward between the two cores");
   for (int block = 0; block < 8; ++block) reload(env, 52, env.address(set, 0x66, block));
-  return finish(env, covers, what);
+  return finish_race(env, covers, what);
 }
 
 // Every way of a set locked: requests park and complete
@@ -714,7 +799,7 @@ bool locked_set(uint64_t seed) {
   std::string what = "every way of a set locked";
   std::printf("-- %s\n", what.c_str());
   Env env(race_knobs(), seed, "race_locked_set");
-  if (!start(env)) return false;
+  if (!start_race(env)) return false;
   Covers covers;
   covers.want("miss parked in a fully locked set");
   covers.want("parked miss evicts after a way is released");
@@ -742,7 +827,7 @@ bool locked_set(uint64_t seed) {
   for (int core = 100; core < 106; ++core) {
     expect_state(env, core, env.address(set, 0x300 + static_cast<uint32_t>(core), 0), LineState::M, "parked miss");
   }
-  return finish(env, covers, what);
+  return finish_race(env, covers, what);
 }
 
 // The storm: all cores stream private regions into one set, or into sets of one bank with a hot block that fills
@@ -770,7 +855,7 @@ bool storm(uint64_t seed, bool one_bank) {
   std::printf("%s: seed %llu, acknowledgements return within %d cycles (%d allowed)\n", name,
               static_cast<unsigned long long>(seed), longest_ack, kAckBound);
   if (longest_ack > kAckBound) env.fail("the mesh settings let acknowledgements exceed the storm's bound");
-  if (!start(env)) return false;
+  if (!start_race(env)) return false;
   uint32_t pace = env.read_reg(BZD_PACE_OFFSET) & BZD_PACE_INTERVAL_MASK;
   std::printf("  PACE reads %u\n", pace);
   if (static_cast<int>(pace) != env.model.mode().pace) env.fail("PACE does not read its reset value");
@@ -809,6 +894,9 @@ bool storm(uint64_t seed, bool one_bank) {
       covers.hit("store hits the other core's entry in the hot region");
     }
   };
+
+  RaceCover races;
+  races.attach(env);
 
   std::vector<int> cursor(kCores, 0);
   const int hot_cores[2] = {0, 1};
@@ -865,6 +953,7 @@ bool storm(uint64_t seed, bool one_bank) {
   if (env.model.cover(COV_REGION_EVICT)) covers.hit("region eviction");
   if (most_parked >= static_cast<size_t>(kRetryEntries)) covers.hit("retry queue full");
   timer.report();
+  races.check(env);
   std::printf("  PACE %u, %llu region evictions, %llu parked lookups, retry entries up to %zu\n", pace,
               static_cast<unsigned long long>(env.model.cover(COV_REGION_EVICT)),
               static_cast<unsigned long long>(env.stats.parked), most_parked);
@@ -874,12 +963,15 @@ bool storm(uint64_t seed, bool one_bank) {
     std::printf("  worst GetM of the burst to one block %llu cycles, outside the bound\n",
                 static_cast<unsigned long long>(timer.worst_apart));
   }
+  std::printf("  folds taken %llu, folds lost %llu (evicted where the fold target was locked or had just retired)\n",
+              static_cast<unsigned long long>(env.model.cover(COV_FOLD)),
+              static_cast<unsigned long long>(env.model.folds_lost()));
   if (timer.worst() > kStormBound) {
     env.fail("a request took " + std::to_string(timer.worst()) + " cycles from acceptance to completion");
   }
   if (timer.open()) env.fail(std::to_string(timer.open()) + " accepted requests never completed");
   if (timer.completed() < 1000) env.fail("too few requests completed for a storm");
-  return finish(env, covers, name, 20000);
+  return finish_race(env, covers, name, 20000);
 }
 
 }  // namespace
@@ -914,6 +1006,7 @@ std::vector<RaceTest> race_tests() {
       {"race_full_region", [](uint64_t seed) { return full_region(seed, 3, 8); }},
       {"race_full_region16",
        [](uint64_t seed) { return full_region(seed, 4, 8) & full_region(seed, 4, 20); }},
+      {"race_early_invack", [](uint64_t seed) { return early_invack(seed, false) & early_invack(seed, true); }},
       {"race_demotion_put",
        [](uint64_t seed) {
          bool ok = true;

@@ -10,6 +10,7 @@
 #include <numeric>
 #include <string>
 
+#include "bzd_cover.h"
 #include "bzd_env.h"
 #include "bzd_races.h"
 #include "bzd_regs.h"
@@ -72,6 +73,14 @@ struct RandomPlan {
   bool hostile = true;
   bool backpressure = true;
   bool require_covers = true;
+  bool chase_folds = false;
+  std::vector<int> races;
+};
+
+// A load of a foldable block sent one to four cycles behind a miss into its full set
+struct Chase {
+  uint64_t cycle;
+  Addr addr;
 };
 
 bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
@@ -91,6 +100,9 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
   std::printf("%s: seed %llu, %d operations over %d sets of %d regions\n", name, (unsigned long long)seed,
               plan.operations, plan.sets, plan.regions_per_set);
   if (!start(env)) return false;
+  RaceCover races;
+  races.attach(env);
+  for (int race : plan.races) races.require(race);
   if (plan.set_mode) {
     std::printf("  mode: region of %d blocks, hashed %d, lazy merge %d\n", 1 << plan.mode.rlog, plan.mode.hash,
                 plan.mode.lazy);
@@ -118,9 +130,22 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
   std::vector<int> favourite(kCores);
   for (int& region : favourite) region = env.random(0, regions - 1);
 
+  std::vector<Chase> chases;
   int issued = 0;
   uint64_t next_report = 1000;
   while (issued < plan.operations && !env.failed()) {
+    // Send the loads that chase a possible fold
+    for (auto it = chases.begin(); it != chases.end();) {
+      if (it->cycle > env.cycle()) {
+        ++it;
+        continue;
+      }
+      int core = env.random(0, kCores - 1);
+      Cache& chaser = *env.caches[core];
+      if (chaser.outstanding() < knobs.cache_outstanding && !chaser.busy(it->addr) && chaser.load(it->addr, 2)) ++issued;
+      it = chases.erase(it);
+    }
+
     for (int core = 0; core < kCores && issued < plan.operations; ++core) {
       if (!env.chance(plan.issue_rate)) continue;
       Cache& cache = *env.caches[core];
@@ -152,10 +177,18 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
         }
       } else if (pick < 0.08) {
         done = cache.evict_any();
-      } else if (own ? pick < 0.5 : pick < 0.85) {
-        done = cache.load(addr);
       } else {
-        done = cache.store(addr);
+        // A miss into a full set that holds a foldable block entry may fold it, so chase that block
+        int latency = -1;
+        int set = map_address(addr, env.model.mode().rlog, env.model.mode().hash).set;
+        if (plan.chase_folds && env.model.record(addr).state == DirState::I && env.model.set_occupancy(set) == kWays) {
+          std::vector<Addr> foldable = env.model.foldable_blocks(set);
+          if (!foldable.empty()) {
+            latency = 2;
+            chases.push_back({env.cycle() + static_cast<uint64_t>(env.random(1, 4)), foldable[0]});
+          }
+        }
+        done = (own ? pick < 0.5 : pick < 0.85) ? cache.load(addr, latency) : cache.store(addr, latency);
       }
       if (done) ++issued;
     }
@@ -169,9 +202,13 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
   std::printf("  draining\n");
   env.drain();
   print_covers(env);
+  races.check(env);
   std::printf("  %llu requests accepted, %llu decided, %llu parked lookups, longest request %llu cycles\n",
               (unsigned long long)env.stats.accepted, (unsigned long long)env.stats.decided,
               (unsigned long long)env.stats.parked, (unsigned long long)env.stats.max_completion);
+  std::printf("  folds taken %llu, folds lost %llu (evicted where the fold target was locked or had just retired)\n",
+              static_cast<unsigned long long>(env.model.cover(COV_FOLD)),
+              static_cast<unsigned long long>(env.model.folds_lost()));
   std::printf("  registers against the model\n");
   env.check_registers();
 
@@ -273,6 +310,83 @@ bool same_set_fold_then_lookup(uint64_t seed, int gap) {
   if (!folded) env.fail("the miss did not fold the block entry, so the scenario was not reached");
   char what[96];
   std::snprintf(what, sizeof what, "same set: fold then lookup, gap %d", gap);
+  return finish(env, what);
+}
+
+// Fold of an EM block victim judged on entries that a same-set decision one or two cycles ahead changed
+
+enum class FoldAhead { TargetPut, LastFreeWay };
+
+bool fold_after_same_set(uint64_t seed, FoldAhead ahead, int gap) {
+  char what[128];
+  std::snprintf(what, sizeof what, "fold %d cycles behind %s", gap,
+                ahead == FoldAhead::TargetPut ? "the owner's PutE into its fold target"
+                                              : "a miss that takes the last free way");
+  std::printf("-- %s\n", what);
+  Env env(directed_knobs(), seed, "fold_ahead");
+  if (!start(env)) return false;
+  int set = 320 + 2 * gap + (ahead == FoldAhead::LastFreeWay);
+  int owner = 5;
+  Addr block = env.address(set, 0x210, 2);
+
+  // Block entry EM{owner} beside the owner's region entry of three blocks, which was used last
+  env.caches[owner]->load(env.address(set, 0x210, 0));
+  env.caches[owner]->load(env.address(set, 0x210, 1));
+  env.drain();
+  env.caches[6]->load(block);
+  env.drain();
+  env.caches[owner]->load(block);
+  env.drain();
+  env.caches[owner]->store(block);
+  env.drain();
+  env.caches[owner]->load(env.address(set, 0x210, 3));
+  env.drain();
+  env.run(40);
+  if (env.model.record(block).state != DirState::EM) env.fail("setup: block is " + env.model.record(block).str());
+
+  // Lock every other way, leaving one free for a miss ahead
+  int keep = ahead == FoldAhead::LastFreeWay ? 1 : 0;
+  int free = kWays - env.model.set_occupancy(set) - keep;
+  for (int index = 0; index < free; ++index) {
+    int core = 40 + index;
+    env.knobs.extra_to_home[core] = kLongestHold;
+    env.caches[core]->load(env.address(set, 0x400 + static_cast<uint32_t>(index), 0), 2);
+    env.step();
+  }
+  env.run(60);
+  if (env.model.set_occupancy(set) != kWays - keep) env.fail("setup: the set is not full but for the ways kept free");
+
+  bool folded = false;
+  bool region_evicted = false;
+  int backinvs = 0;
+  env.decision_hook = [&](const Decision& d) {
+    if (d.fold && d.victim_addr == block) folded = true;
+    if (d.evict && d.victim_region && same_region(d.victim_addr, block, 3)) region_evicted = true;
+  };
+  env.snoop_hook = [&](const Message& msg) {
+    if (msg.opcode == OP_BACKINV && msg.dst == owner) ++backinvs;
+  };
+
+  // The decision ahead, then the miss that needs a victim
+  uint32_t merges = env.model.counter(CNT_MERGE);
+  if (ahead == FoldAhead::TargetPut) {
+    env.caches[owner]->evict(env.address(set, 0x210, 1), 2);
+  } else {
+    env.caches[91]->load(env.address(set, 0x500, 0), 2);
+  }
+  for (int cycle = 0; cycle < gap; ++cycle) env.step();
+  env.caches[90]->store(env.address(set, 0x501, 0), 2);
+  env.drain();
+  std::printf("  fold %s, %d BackInvs to the owner, CNT_MERGE +%u%s\n", folded ? "taken" : "not taken", backinvs,
+              env.model.counter(CNT_MERGE) - merges, region_evicted ? ", the region entry was the victim" : "");
+  if (!folded) env.fail("the miss did not fold the EM block entry into its owner's region entry");
+  if (backinvs) env.fail("a BackInv was sent where the block is folded");
+
+  // The folded block is still the owner's: another core's GetM is forwarded to it
+  env.caches[92]->store(block);
+  env.drain();
+  if (env.caches[owner]->holds(block)) env.fail("owner still holds the folded block after another core's GetM");
+  env.check_registers();
   return finish(env, what);
 }
 
@@ -626,13 +740,21 @@ struct TestCase {
 
 std::vector<TestCase> tests() {
   std::vector<TestCase> list = {
-      {"random", [](uint64_t seed) { return random_traffic(seed, RandomPlan{}, "random"); }},
+      {"random",
+       [](uint64_t seed) {
+         RandomPlan plan;
+         plan.chase_folds = true;
+         plan.races = {RACE_VICTIM_SHARER, RACE_PUTM_BACKINV, RACE_PUT_FORWARD, RACE_FOLD_AFTER_INV,
+                       RACE_DEMOTION_PUT, RACE_UPGRADE_INV, RACE_ALTERNATING};
+         return random_traffic(seed, plan, "random");
+       }},
       {"random_quiet",
        [](uint64_t seed) {
          RandomPlan plan;
          plan.hostile = false;
          plan.backpressure = false;
          plan.require_covers = false;
+         plan.chase_folds = true;
          return random_traffic(seed, plan, "random_quiet");
        }},
       {"random_modes",
@@ -676,10 +798,19 @@ std::vector<TestCase> tests() {
       {"compack_first", [](uint64_t seed) { return compack_first(seed, false) & compack_first(seed, true); }},
       {"hostile_puts", hostile_puts},
       {"duplicate_acks", duplicate_acks},
+      {"fold_ahead",
+       [](uint64_t seed) {
+         bool ok = true;
+         for (FoldAhead ahead : {FoldAhead::TargetPut, FoldAhead::LastFreeWay}) {
+           for (int gap = 1; gap <= 2; ++gap) ok &= fold_after_same_set(seed, ahead, gap);
+         }
+         return ok;
+       }},
       {"latency", latency},
       {"throughput", throughput},
   };
   for (const auto& race : race_tests()) list.push_back({race.name, race.run});
+  for (const auto& race : murphi_tests()) list.push_back({race.name, race.run});
   return list;
 }
 
@@ -688,6 +819,10 @@ const std::map<std::string, std::vector<std::string>>& groups() {
   static const std::map<std::string, std::vector<std::string>> table = {
       {"directed", {"same_set", "same_block", "retry_full", "compack_first", "hostile_puts", "duplicate_acks"}},
       {"perf", {"latency"}},
+      {"folds", {"fold_ahead"}},
+      {"murphi", {"murphi"}},
+      {"murphi_reset_mode", {"murphi_reset_mode"}},
+      {"early_invack", {"race_early_invack"}},
       {"throughput", {"throughput"}},
       {"modes", {"random_modes"}},
       {"quiet", {"random_quiet"}},

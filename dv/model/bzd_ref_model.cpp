@@ -531,6 +531,21 @@ bool RefModel::set_fully_locked(int set) const {
   return true;
 }
 
+std::vector<Addr> RefModel::foldable_blocks(int set) const {
+  std::vector<Addr> blocks;
+  if (!mode_.lazy || mode_.rlog == 0) return blocks;
+  const auto& entries = sets_[static_cast<size_t>(set)];
+  for (const Entry& entry : entries) {
+    if (entry.region || !entry.em) continue;
+    int owner = static_cast<int>(entry.sharers._Find_first());
+    Addr base = region_base(entry.addr, mode_.rlog);
+    for (const Entry& other : entries) {
+      if (other.region && other.addr == base && other.owner == owner) blocks.push_back(entry.addr);
+    }
+  }
+  return blocks;
+}
+
 double RefModel::mean_occupancy() const {
   return retired_requests_ ? static_cast<double>(occupancy_sum_) / static_cast<double>(retired_requests_) : 0.0;
 }

@@ -363,6 +363,7 @@ class RefModel {
   bool evicting_from(Addr block, int core) const;
   bool forward_pending(Addr block, int core) const;
   bool set_fully_locked(int set) const;
+  std::vector<Addr> foldable_blocks(int set) const;
   uint64_t folds_lost() const { return folds_lost_; }
 
  private:
