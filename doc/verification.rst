@@ -305,6 +305,12 @@ The harness fails a run on any of the following.
   during the reset walk, or ``llc_rsp_ready`` low.
 * At the end of a run, any counter, the error log, ERR_COUNT, IRQ_STATUS or
   ``irq`` different from the model.
+* An InvAck, FwdAck or CompAck accepted more than 767 cycles after the
+  snoop or grant that it answers. This is the longest delay for which the
+  generation screens acknowledgements (interface specification, "Tracker id
+  and generation"). A CompAck is timed from the last ReadSend, GrantM or
+  forward of its transaction. Every test keeps its mesh and cache-model
+  delays within this limit, and each run prints the longest delay it saw.
 
 Test plan
 ---------
@@ -315,61 +321,82 @@ once per simulator. The status is from the last run before this landing. An
 entry that fails stays in the suite and is listed, with its reason, in
 dv/known_issues.txt, so ``make test`` reports it apart and does not fail on it.
 
-================ ========== ================================================ ===========
-Entry            Seeds      What it covers                                   Status
-================ ========== ================================================ ===========
-model_ref        1          Requests table, screening, evictions, folds,     passes
-                            pacing, checks that must fire (plain and with
-                            the sanitizers)
-top_random       1 2 3 4    4,000 loads, stores and evictions over ten sets  passes
-                            of twelve regions, 1% hostile messages
-                            (duplicate and stray acks, PutM from a
-                            non-owner, Upgrade from a former sharer), LLC
-                            backpressure, late credits, skewed latency,
-                            counters and error log against the model (R5,
-                            R6, R15)
-top_quiet        1 2        the same traffic without hostile messages and    passes
-                            backpressure
-top_directed     1          same-set gaps of 1 to 4 for extension then Put,  passes
-                            two misses for the last way, fold then lookup
-                            (R1); same-block gaps of 1 to 4 behind GetM on S
-                            and on R (R2); 2 to 48 GetM to one block with
-                            same-bank traffic (R3); CompAck before FwdAck
-                            (R4); Puts from sharers (R5); delayed and
-                            stale-generation acks (R6)
-top_perf         1          lookup and first-flit latency on free ports and  passes
-                            beside writebacks (R8)
-top_throughput   1          throughput sweep at occupancy 37, 64 and 128     known issue
-                            with per-port use (R8, R9), power-of-two stride
-                            and one-bank streams (R10)
-top_modes        1          random traffic after a mode change to lazy       known issue
-                            merge off, plain sparse, and 16-block hashed
-top_races        1 2        GetS 1 to 4 cycles behind its region's           passes
-                            eviction; PutM crossing the BackInv of a block
-                            or region victim; PutE and PutM crossing
-                            FwdGetS and FwdGetM; fold target locked; full
-                            dirty 8-block region victim at PACE 8;
-                            demotion with the owner's Put 1 to 4 cycles
-                            behind; Upgrade crossing an Inv; two cores
-                            alternating stores in one region; every way of
-                            a set locked; each with its cover points
-top_races16      1          full dirty 16-block region victims at PACE 8     known issue
-                            and 20
-top_storm        1          128 cores stream private regions into one set    passes
-                            (and into eight sets of one bank beside bursts
-                            that fill the retry queue, R3) while two cores
-                            alternate stores in one region, acks within 200
-                            cycles, worst acceptance to completion at most
-                            4,000 cycles
-================ ========== ================================================ ===========
+====================== ========== ================================================ ===========
+Entry                  Seeds      What it covers                                   Status
+====================== ========== ================================================ ===========
+model_ref              1          Requests table, screening, evictions, folds,     passes
+                                  pacing, checks that must fire (plain and with
+                                  the sanitizers)
+top_random             1 2 3 4    4,000 loads, stores and evictions over ten sets  passes
+                                  of twelve regions, 1% hostile messages
+                                  (duplicate and stray acks, PutM from a
+                                  non-owner, Upgrade from a former sharer), LLC
+                                  backpressure, late credits, skewed latency,
+                                  counters and error log against the model (R5,
+                                  R6, R15), loads that chase possible folds, fold
+                                  counts and race cover points
+top_quiet              1 2        the same traffic without hostile messages and    passes
+                                  backpressure
+top_directed           1          same-set gaps of 1 to 4 for extension then Put,  passes
+                                  two misses for the last way, fold then lookup
+                                  (R1); same-block gaps of 1 to 4 behind GetM on S
+                                  and on R (R2); 2 to 48 GetM to one block with
+                                  same-bank traffic (R3); CompAck before FwdAck
+                                  (R4); Puts from sharers (R5); delayed and
+                                  stale-generation acks (R6)
+top_perf               1          lookup and first-flit latency on free ports and  passes
+                                  beside writebacks (R8)
+top_throughput         1          throughput sweep at occupancy 32, 60, 64, 96,    known issue
+                                  128 and 192 with per-port use (R8, R9, R16)
+                                  and the one-bank stream (R10)
+top_modes              1          random traffic after a mode change to lazy       known issue
+                                  merge off, plain sparse, and 16-block hashed
+top_races              1 2        GetS 1 to 4 cycles behind its region's           passes
+                                  eviction; PutM crossing the BackInv of a block
+                                  or region victim; PutE and PutM crossing
+                                  FwdGetS and FwdGetM; fold target locked; full
+                                  dirty 8-block region victim at PACE 8;
+                                  demotion with the owner's Put 1 to 4 cycles
+                                  behind; Upgrade crossing an Inv; two cores
+                                  alternating stores in one region; every way of
+                                  a set locked; each with its cover points
+top_races16            1          full dirty 16-block region victims at PACE 8     known issue
+                                  and 20
+top_storm              1          128 cores stream private regions into one set    passes
+                                  (and into eight sets of one bank beside bursts
+                                  that fill the retry queue, R3) while two cores
+                                  alternate stores in one region, acks within 200
+                                  cycles, worst acceptance to completion at most
+                                  4,000 cycles, fold counts and race cover points
+top_folds              1          a miss whose victim is a foldable EM block       known issue
+                                  entry, one and two cycles behind the owner's
+                                  PutE into the fold target or behind a miss that
+                                  takes the set's last free way
+top_early_invack       1          early owner InvAcks for blocks of a paced        known issue
+                                  8-block region victim whose BackInv is not yet
+                                  sent, one block and every such block
+top_murphi             1          the protocol-model cases of                      known issue
+                                  ``dv/tests/cases`` at their region size of 2
+top_murphi_reset_mode  1          the same cases at the reset region size of 8     passes
+====================== ========== ================================================ ===========
 
 ======================== ======================================================
 Entry                    Reason for the failure
 ======================== ======================================================
-top_throughput           0.954 requests per cycle at occupancy 64 (passes) but
-                         0.468 at occupancy 128 against 0.475, because a freed
-                         tracker waits about five cycles for a parked lookup
-                         to re-issue
+top_throughput           at occupancy 96, 128 and 192 the slice stays below
+                         64 / occupancy (0.6459, 0.4880 and 0.3277), because a
+                         request that finds no free tracker parks and
+                         re-issues after the retirement instead of waiting at
+                         the ingress for a tracker credit
+top_folds                a miss one or two cycles behind the owner's PutE into
+                         the fold target evicts the foldable block entry with
+                         a BackInv instead of folding it
+top_early_invack         an early owner InvAck for a block whose BackInv is
+                         not yet sent is accepted, so the region lock is
+                         released early and a waiting request is decided
+                         while the model still holds the block pending
+top_murphi               every case starts with a change to region size 2,
+                         which stops at the MODE write like top_modes
 top_modes                a MODE write on an idle slice starts no drain, since
                          the drain is not built, so STATUS never shows
                          flushed
@@ -416,15 +443,85 @@ CompAck first         a forward's CompAck is accepted before its FwdAck
 stale Put             a Put does not match the record
 ===================== ======================================================
 
+Race cover points
+^^^^^^^^^^^^^^^^^
+
+The random tests also count the race cases of the corner-case list from what
+the harness sees on snoop out and in the decision trace, with the model's
+record of which transactions are still open. Each run prints every count and
+fails when a case that its traffic is configured to reach stays at zero. In
+``top_random`` a miss into a full set that holds a foldable block entry is
+followed, one to four cycles later, by another core's load of that block, so
+that folds meet lookups of the folded block. A crossing is counted when the
+later message is parked or decided stale within 400 cycles of the snoop it
+crossed.
+
+================================ ================================================ ======================
+Cover point                      Counted when                                     Required in
+================================ ================================================ ======================
+second sharer while its region   a GetS, GetM or Upgrade of another core meets a  top_random, top_quiet,
+is the victim                    region under eviction                            storm_bank
+PutM crossing a BackInv          a PutM is parked or stale while its sender owes  top_random, top_quiet,
+                                 the BackInv of that block                        storm_bank
+PutM or PutE crossing a forward  a Put is parked or stale while its sender owes   top_random, top_quiet
+                                 a FwdAck for that block
+merge target locked              an EM block victim with a fold target is         top_random
+                                 evicted, because the target is locked or its
+                                 transaction has just retired
+fold 1 to 4 cycles before a      a lookup of a folded block is decided 1 to 4     none (reached by some
+lookup of the block              cycles after the fold                            seeds of top_random)
+fold of a block left in EM by    a folded block entry became EM through Invs to   top_random, top_quiet
+Invs                             its other sharers
+demotion with the owner's Put    a crossing Put follows a demotion of its block   top_random, top_quiet
+in flight
+Upgrade crossing an Inv          an Upgrade is parked or stale while its sender   top_random, top_quiet
+                                 owes the InvAck of that block
+two cores alternating stores in  GetM or Upgrade decisions of one region come     top_random, top_quiet,
+one region                       from cores c, d, c in turn                       storm_set, storm_bank
+every way of a set locked        a request parks in a set whose 16 entries are    storm_set
+                                 all locked
+full 16-block region victim      a region victim has 16 present blocks            none (needs region
+                                                                                  size 16, see
+                                                                                  top_races16)
+================================ ================================================ ======================
+
+The directed tests reach every case on their own: ``top_races``,
+``top_races16``, ``top_directed`` (fold then lookup), ``top_folds`` and the
+protocol-model cases.
+
+Protocol-model cases
+^^^^^^^^^^^^^^^^^^^^
+
+Each file ``dv/tests/cases/murphi_*.txt`` describes one counterexample or race
+case of the protocol models (see the protocol models document). The harness
+runs each of them as a directed test with the reference model and the
+invariants on, with the cores 0, 1 and 2 of the description and the other
+ways or trackers held by requests whose CompAck is held back. A case prints a
+line that begins with ``--`` and names it, its cover points and its result
+line. Cases with gaps run once per gap that the description gives.
+``top_murphi`` runs the cases at their own region size of 2, which needs a
+mode change, and ``top_murphi_reset_mode`` runs the same sequences at the
+reset region size of 8, where A0 and A1 still share a region and B0 lies in
+another region of the same set.
+
 Measured results
 ----------------
 
 The figures below were measured under Verilator with seed 1. Lookup latency
 is counted from the cycle request in accepts a one-flit request to the cycle
-of its decision trace, which includes the ingress cycle. Occupancy is counted
-from the decision to the cycle response in accepts the CompAck. A throughput
-target is met at 95% of ``min(1, 64 / occupancy)``, and half of that for a
-stream whose sets all fall in one bank.
+of its decision trace, which includes the ingress cycle.
+
+A request issues into S1 four cycles before its decision trace, and its
+tracker retires in the cycle in which response in accepts its last
+acknowledgement or its CompAck. Its occupancy is the difference. The
+throughput of a run counts the requests decided after the 500th decided
+request up to the 500th from last and divides them by the cycles between
+those two decisions, and the occupancy is the mean over the same requests.
+The target is ``min(1, 64 / occupancy)``, or half a request per cycle for a
+stream whose sets all fall in one bank, and the pass line is the target less
+one request over the window's cycles, the counting resolution. The cache
+models' CompAck delay sets the occupancy of each point, and the streams are
+conflict-free GetS and GetM with LLC hits.
 
 =============================================== =============== ===============
 Item                                            Required        Measured
@@ -435,11 +532,15 @@ request to first flit, response out             8 cycles        6 cycles
 request to first flit, LLC request              8 cycles        6 cycles
 first LLC command beside writebacks, free       8 cycles        6 cycles
 port cycles only
-throughput at occupancy 37                      0.95            1.00
-throughput at occupancy 64                      0.95            0.954
-throughput at occupancy 128                     0.475           0.468
-stride of four sets, occupancy 37               0.95            1.00
-one-bank stream, occupancy 37                   0.475           0.50
+throughput at occupancy 32.0                    0.9997          1.0000
+throughput at occupancy 60.0                    0.9997          1.0000
+throughput at occupancy 64.0                    0.9997          1.0000
+throughput at occupancy 96.0                    0.6665          0.6459
+throughput at occupancy 128.0                   0.4998          0.4880
+throughput at occupancy 192.0                   0.3332          0.3277
+stride of four sets, occupancy 32.0             0.9996          1.0000
+one-bank stream, occupancy 32.0                 0.4998          0.5000
+longest acknowledgement delay, any test         767 cycles      LONGEST_ACK
 =============================================== =============== ===============
 
 Formal proofs

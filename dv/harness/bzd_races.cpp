@@ -897,6 +897,13 @@ bool storm(uint64_t seed, bool one_bank) {
 
   RaceCover races;
   races.attach(env);
+  races.require(RACE_ALTERNATING);
+  if (one_bank) {
+    races.require(RACE_VICTIM_SHARER);
+    races.require(RACE_PUTM_BACKINV);
+  } else {
+    races.require(RACE_LOCKED_SET);
+  }
 
   std::vector<int> cursor(kCores, 0);
   const int hot_cores[2] = {0, 1};

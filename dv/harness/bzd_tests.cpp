@@ -141,6 +141,7 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
         continue;
       }
       int core = env.random(0, kCores - 1);
+      if (core == env.model.record(it->addr).owner) core = (core + 1) % kCores;
       Cache& chaser = *env.caches[core];
       if (chaser.outstanding() < knobs.cache_outstanding && !chaser.busy(it->addr) && chaser.load(it->addr, 2)) ++issued;
       it = chases.erase(it);
@@ -182,10 +183,9 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
         int latency = -1;
         int set = map_address(addr, env.model.mode().rlog, env.model.mode().hash).set;
         if (plan.chase_folds && env.model.record(addr).state == DirState::I && env.model.set_occupancy(set) == kWays) {
-          std::vector<Addr> foldable = env.model.foldable_blocks(set);
-          if (!foldable.empty()) {
+          for (Addr block : env.model.foldable_blocks(set)) {
             latency = 2;
-            chases.push_back({env.cycle() + static_cast<uint64_t>(env.random(1, 4)), foldable[0]});
+            chases.push_back({env.cycle() + static_cast<uint64_t>(env.random(1, 4)), block});
           }
         }
         done = (own ? pick < 0.5 : pick < 0.85) ? cache.load(addr, latency) : cache.store(addr, latency);
@@ -628,10 +628,12 @@ constexpr size_t kWindowMargin = 500;
 // Cycles from a request's issue into S1 to its decision at S5
 constexpr uint64_t kIssueToDecision = 4;
 
+enum class SetChoice { All, OneBank, StrideOfFour };
+
 struct SweepPoint {
   const char* name;
   int compack_delay;
-  bool one_bank;
+  SetChoice sets;
 };
 
 bool throughput_point(uint64_t seed, const SweepPoint& point) {
@@ -646,7 +648,9 @@ bool throughput_point(uint64_t seed, const SweepPoint& point) {
   // Sets of the stream, all of them or those of bank 0, with at most 15 regions each so that nothing is evicted
   std::vector<int> sets;
   for (int set = 0; set < kSets; ++set) {
-    if (!point.one_bank || bank_of(set) == 0) sets.push_back(set);
+    bool wanted = point.sets == SetChoice::All || (point.sets == SetChoice::OneBank && bank_of(set) == 0) ||
+                  (point.sets == SetChoice::StrideOfFour && set % 4 == 0);
+    if (wanted) sets.push_back(set);
   }
   int requests = static_cast<int>(std::min<size_t>(4000, sets.size() * (kWays - 1)));
 
@@ -696,7 +700,7 @@ bool throughput_point(uint64_t seed, const SweepPoint& point) {
     ++measured;
   }
   double occupancy = measured ? occupancy_sum / static_cast<double>(measured) : 0.0;
-  double target = std::min(point.one_bank ? 0.5 : 1.0, 64.0 / std::max(occupancy, 1.0));
+  double target = std::min(point.sets == SetChoice::OneBank ? 0.5 : 1.0, 64.0 / std::max(occupancy, 1.0));
   double pass_line = target - 1.0 / static_cast<double>(window);
   std::printf("  %-22s CompAck delay %3d: occupancy %6.1f cycles, throughput %.4f, target %.4f, pass line %.4f"
               " (%zu requests over %llu cycles)\n",
@@ -721,10 +725,14 @@ bool throughput_point(uint64_t seed, const SweepPoint& point) {
 
 bool throughput(uint64_t seed) {
   static const SweepPoint points[] = {
-      {"occupancy about 32", 11, false},  {"occupancy about 60", 39, false},
-      {"occupancy about 64", 43, false},  {"occupancy about 96", 75, false},
-      {"occupancy about 128", 107, false}, {"occupancy about 192", 171, false},
-      {"one-bank stream", 11, true},
+      {"occupancy about 32", 11, SetChoice::All},
+      {"occupancy about 60", 39, SetChoice::All},
+      {"occupancy about 64", 43, SetChoice::All},
+      {"occupancy about 96", 75, SetChoice::All},
+      {"occupancy about 128", 107, SetChoice::All},
+      {"occupancy about 192", 171, SetChoice::All},
+      {"stride of four sets", 11, SetChoice::StrideOfFour},
+      {"one-bank stream", 11, SetChoice::OneBank},
   };
   bool ok = true;
   for (const auto& point : points) ok &= throughput_point(seed, point);
@@ -744,8 +752,8 @@ std::vector<TestCase> tests() {
        [](uint64_t seed) {
          RandomPlan plan;
          plan.chase_folds = true;
-         plan.races = {RACE_VICTIM_SHARER, RACE_PUTM_BACKINV, RACE_PUT_FORWARD, RACE_FOLD_AFTER_INV,
-                       RACE_DEMOTION_PUT, RACE_UPGRADE_INV, RACE_ALTERNATING};
+         plan.races = {RACE_VICTIM_SHARER, RACE_PUTM_BACKINV, RACE_PUT_FORWARD, RACE_MERGE_LOCKED,
+                       RACE_FOLD_AFTER_INV, RACE_DEMOTION_PUT, RACE_UPGRADE_INV, RACE_ALTERNATING};
          return random_traffic(seed, plan, "random");
        }},
       {"random_quiet",
@@ -755,6 +763,8 @@ std::vector<TestCase> tests() {
          plan.backpressure = false;
          plan.require_covers = false;
          plan.chase_folds = true;
+         plan.races = {RACE_VICTIM_SHARER, RACE_PUTM_BACKINV, RACE_PUT_FORWARD, RACE_FOLD_AFTER_INV,
+                       RACE_DEMOTION_PUT, RACE_UPGRADE_INV, RACE_ALTERNATING};
          return random_traffic(seed, plan, "random_quiet");
        }},
       {"random_modes",
