@@ -1,15 +1,13 @@
 // Directed cases from the protocol models
 
-#include <algorithm>
 #include <cstdio>
 #include <map>
 #include <set>
-#include <tuple>
 #include <string>
+#include <tuple>
 
 #include "bzd_env.h"
 #include "bzd_races.h"
-#include "bzd_regs.h"
 
 namespace bzd {
 
@@ -492,7 +490,7 @@ bool evict_broadcast(uint64_t seed, int gap) {
   const char* name = "murphi_pipe_evict_broadcast";
   Env env(race_knobs(), seed, name);
   char title[96];
-  std::snprintf(title, sizeof title, "lock of an eviction broadcast to a PutS %d cycles behind", gap);
+  std::snprintf(title, sizeof title, "lock of an eviction broadcast to a PutS, gap %d", gap);
   if (!begin(env, name, title)) return false;
   Setup s(env, 620 + gap);
   s.covers.want("S{0, 1} for B0 evicted");
@@ -550,7 +548,7 @@ bool lock_broadcast(uint64_t seed, int gap) {
   const char* name = "murphi_pipe_lock_broadcast";
   Env env(race_knobs(), seed, name);
   char title[96];
-  std::snprintf(title, sizeof title, "lock of a GetM broadcast to a GetS %d cycles behind", gap);
+  std::snprintf(title, sizeof title, "lock of a GetM broadcast to a GetS, gap %d", gap);
   if (!begin(env, name, title)) return false;
   Setup s(env, 640 + gap);
   s.covers.want("GetS parked behind the GetM");
@@ -580,7 +578,7 @@ bool park_broadcast(uint64_t seed, int gap) {
   const char* name = "murphi_pipe_park_broadcast";
   Env env(race_knobs(), seed, name);
   char title[96];
-  std::snprintf(title, sizeof title, "two GetS of one block %d cycles apart in a fully locked set", gap);
+  std::snprintf(title, sizeof title, "two GetS of one block in a fully locked set, gap %d", gap);
   if (!begin(env, name, title)) return false;
   Setup s(env, 650 + gap);
   s.covers.want("both GetS parked");
@@ -664,7 +662,7 @@ bool way_lock(uint64_t seed, int gap) {
   const char* name = "murphi_pipe_way_lock";
   Env env(race_knobs(), seed, name);
   char title[96];
-  std::snprintf(title, sizeof title, "way lock of a new allocation seen by a miss %d cycles behind", gap);
+  std::snprintf(title, sizeof title, "way lock of a new allocation seen by a later miss, gap %d", gap);
   if (!begin(env, name, title)) return false;
   Setup s(env, 670 + gap);
   s.covers.want("{0, A1} evicted");

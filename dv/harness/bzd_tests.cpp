@@ -319,9 +319,10 @@ enum class FoldAhead { TargetPut, LastFreeWay };
 
 bool fold_after_same_set(uint64_t seed, FoldAhead ahead, int gap) {
   char what[128];
-  std::snprintf(what, sizeof what, "fold %d cycles behind %s", gap,
+  std::snprintf(what, sizeof what, "fold behind %s, gap %d",
                 ahead == FoldAhead::TargetPut ? "the owner's PutE into its fold target"
-                                              : "a miss that takes the last free way");
+                                              : "a miss that takes the last free way",
+                gap);
   std::printf("-- %s\n", what);
   Env env(directed_knobs(), seed, "fold_ahead");
   if (!start(env)) return false;
