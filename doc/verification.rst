@@ -393,8 +393,10 @@ top_folds                a miss one or two cycles behind the owner's PutE into
                          a BackInv instead of folding it
 top_early_invack         an early owner InvAck for a block whose BackInv is
                          not yet sent is accepted, so the region lock is
-                         released early and a waiting request is decided
-                         while the model still holds the block pending
+                         released before the last WbData, a waiting request
+                         is decided early and that store is lost, and with
+                         every such block acknowledged early the checker
+                         assertion ``a_region_entry_free`` fails
 top_murphi               every case starts with a change to region size 2,
                          which stops at the MODE write like top_modes
 top_modes                a MODE write on an idle slice starts no drain, since
@@ -540,7 +542,7 @@ throughput at occupancy 128.0                   0.4998          0.4880
 throughput at occupancy 192.0                   0.3332          0.3277
 stride of four sets, occupancy 32.0             0.9996          1.0000
 one-bank stream, occupancy 32.0                 0.4998          0.5000
-longest acknowledgement delay, any test         767 cycles      LONGEST_ACK
+longest acknowledgement delay, any test         767 cycles      715 cycles
 =============================================== =============== ===============
 
 Formal proofs
