@@ -451,12 +451,15 @@ Race cover points
 The random tests also count the race cases of the corner-case list from what
 the harness sees on snoop out and in the decision trace, with the model's
 record of which transactions are still open. Each run prints every count and
-fails when a case that its traffic is configured to reach stays at zero. In
-``top_random`` a miss into a full set that holds a foldable block entry is
-followed, one to four cycles later, by another core's load of that block, so
-that folds meet lookups of the folded block. A crossing is counted when the
-later message is parked or decided stale within 400 cycles of the snoop it
-crossed.
+fails when a case that its traffic is configured to reach stays at zero.
+In ``top_random`` and ``top_quiet``, a miss or a demotion sent into a full
+set that holds a foldable block entry is followed, one to four cycles later,
+by the owner's PutE of that block when it is clean, or else by another
+core's load of it. This provokes folds whose target is locked. A fold one to
+four cycles before a lookup of its block stays rare, because most folding
+lookups come out of the retry queue at a time that the traffic cannot
+choose. A crossing is counted when the later message is parked or decided
+stale within 400 cycles of the snoop it crossed.
 
 ================================ ================================================ ======================
 Cover point                      Counted when                                     Required in

@@ -77,7 +77,7 @@ struct RandomPlan {
   std::vector<int> races;
 };
 
-// A load of a foldable block sent one to four cycles behind a miss into its full set
+// A request for a foldable block sent one to four cycles behind a miss into its full set
 struct Chase {
   uint64_t cycle;
   Addr addr;
@@ -134,16 +134,23 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
   int issued = 0;
   uint64_t next_report = 1000;
   while (issued < plan.operations && !env.failed()) {
-    // Send the loads that chase a possible fold
+    // Chase a possible fold with the owner's PutE of a clean block, else with another core's load
     for (auto it = chases.begin(); it != chases.end();) {
       if (it->cycle > env.cycle()) {
         ++it;
         continue;
       }
-      int core = env.random(0, kCores - 1);
-      if (core == env.model.record(it->addr).owner) core = (core + 1) % kCores;
-      Cache& chaser = *env.caches[core];
-      if (chaser.outstanding() < knobs.cache_outstanding && !chaser.busy(it->addr) && chaser.load(it->addr, 2)) ++issued;
+      int owner = env.model.record(it->addr).owner;
+      bool sent = false;
+      if (owner >= 0 && env.caches[owner]->state(it->addr) == LineState::E) {
+        sent = env.caches[owner]->evict(it->addr, 2);
+      } else {
+        int core = env.random(0, kCores - 1);
+        if (core == owner) core = (core + 1) % kCores;
+        Cache& chaser = *env.caches[core];
+        sent = chaser.outstanding() < knobs.cache_outstanding && !chaser.busy(it->addr) && chaser.load(it->addr, 2);
+      }
+      if (sent) ++issued;
       it = chases.erase(it);
     }
 
@@ -179,10 +186,12 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
       } else if (pick < 0.08) {
         done = cache.evict_any();
       } else {
-        // A miss into a full set that holds a foldable block entry may fold it, so chase that block
+        // A request that needs a new entry in a full set with a foldable block entry may fold it, so chase
+        // that block. A miss and a demotion both need one.
         int latency = -1;
         int set = map_address(addr, env.model.mode().rlog, env.model.mode().hash).set;
-        if (plan.chase_folds && env.model.record(addr).state == DirState::I && env.model.set_occupancy(set) == kWays) {
+        DirState found = env.model.record(addr).state;
+        if (plan.chase_folds && (found == DirState::I || found == DirState::R) && env.model.set_occupancy(set) == kWays) {
           for (Addr block : env.model.foldable_blocks(set)) {
             latency = 2;
             chases.push_back({env.cycle() + static_cast<uint64_t>(env.random(1, 4)), block});
