@@ -333,8 +333,8 @@ top_random             1 2 3 4    4,000 loads, stores and evictions over ten set
                                   non-owner, Upgrade from a former sharer), LLC
                                   backpressure, late credits, skewed latency,
                                   counters and error log against the model (R5,
-                                  R6, R15), loads that chase possible folds, fold
-                                  counts and race cover points
+                                  R6, R15), requests that chase possible folds,
+                                  fold counts and race cover points
 top_quiet              1 2        the same traffic without hostile messages and    passes
                                   backpressure
 top_directed           1          same-set gaps of 1 to 4 for extension then Put,  passes
