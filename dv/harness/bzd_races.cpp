@@ -655,7 +655,7 @@ bool early_invack(uint64_t seed, bool every_block) {
   };
   uint64_t writebacks = env.model.cover(COV_WRITEBACK);
   env.caches[90]->load(env.address(set, 0x200, 0), 2);
-  env.drain();
+  env.drain(20000);
 
   uint32_t early_rejected = env.model.counter(CNT_REJECT) - rejected;
   uint64_t wbdata = env.model.cover(COV_WRITEBACK) - writebacks;
@@ -669,7 +669,7 @@ bool early_invack(uint64_t seed, bool every_block) {
   expect_state(env, waiter, waited, LineState::E, "request behind the region lock");
   for (Addr addr : blocks) expect_state(env, owner, addr, LineState::I, "owner after its region eviction");
   reload(env, 101, blocks[7]);
-  return finish_race(env, covers, what);
+  return finish_race(env, covers, what, 20000);
 }
 
 // Demotion while the owner's Put is in flight
