@@ -334,7 +334,8 @@ top_random             1 2 3 4    4,000 loads, stores and evictions over ten set
                                   backpressure, late credits, skewed latency,
                                   counters and error log against the model (R5,
                                   R6, R15), requests that chase possible folds,
-                                  fold counts and race cover points
+                                  bursts that lock every way of a set, fold
+                                  counts and race cover points
 top_quiet              1 2        the same traffic without hostile messages and    passes
                                   backpressure
 top_directed           1          same-set gaps of 1 to 4 for extension then Put,  passes
@@ -455,11 +456,13 @@ fails when a case that its traffic is configured to reach stays at zero.
 In ``top_random`` and ``top_quiet``, a miss or a demotion sent into a full
 set that holds a foldable block entry is followed, one to four cycles later,
 by the owner's PutE of that block when it is clean, or else by another
-core's load of it. This provokes folds whose target is locked. A fold one to
-four cycles before a lookup of its block stays rare, because most folding
-lookups come out of the retry queue at a time that the traffic cannot
-choose. A crossing is counted when the later message is parked or decided
-stale within 400 cycles of the snoop it crossed.
+core's load of it. This provokes folds whose target is locked. Every 2,000
+cycles sixteen cores also take new regions of one set and hold their CompAck
+back for 300 cycles, so that every way of that set is locked for a while. A
+fold one to four cycles before a lookup of its block stays rare, because most
+folding lookups come out of the retry queue at a time that the traffic
+cannot choose. A crossing is counted when the later message is parked or
+decided stale within 400 cycles of the snoop it crossed.
 
 ================================ ================================================ ======================
 Cover point                      Counted when                                     Required in
@@ -483,8 +486,8 @@ Upgrade crossing an Inv          an Upgrade is parked or stale while its sender 
                                  owes the InvAck of that block
 two cores alternating stores in  GetM or Upgrade decisions of one region come     top_random, top_quiet,
 one region                       from cores c, d, c in turn                       storm_set, storm_bank
-every way of a set locked        a request parks in a set whose 16 entries are    storm_set
-                                 all locked
+every way of a set locked        a request parks in a set whose 16 entries are    top_random, top_quiet,
+                                 all locked                                       storm_set
 full 16-block region victim      a region victim has 16 present blocks            none (needs region
                                                                                   size 16, see
                                                                                   top_races16)

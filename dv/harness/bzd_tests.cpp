@@ -74,8 +74,13 @@ struct RandomPlan {
   bool backpressure = true;
   bool require_covers = true;
   bool chase_folds = false;
+  bool lock_bursts = false;
   std::vector<int> races;
 };
+
+// Cycles between bursts of misses that lock every way of one set, and how long each holds its CompAck
+constexpr uint64_t kLockBurstPeriod = 2000;
+constexpr int kLockBurstHold = 300;
 
 // A request for a foldable block sent one to four cycles behind a miss into its full set
 struct Chase {
@@ -131,6 +136,13 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
   for (int& region : favourite) region = env.random(0, regions - 1);
 
   std::vector<Chase> chases;
+  struct Held {
+    uint64_t until;
+    int core;
+    int extra;
+  };
+  std::vector<Held> held_cores;
+  uint32_t bursts = 0;
   int issued = 0;
   uint64_t next_report = 1000;
   while (issued < plan.operations && !env.failed()) {
@@ -152,6 +164,33 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
       }
       if (sent) ++issued;
       it = chases.erase(it);
+    }
+
+    // Now and then sixteen cores take new regions of one set and hold their CompAcks back
+    if (plan.lock_bursts && env.cycle() % kLockBurstPeriod == kLockBurstPeriod / 2) {
+      int set = sets[static_cast<size_t>(env.random(0, plan.sets - 1))];
+      int taken = 0;
+      for (int attempt = 0; attempt < 4 * kWays && taken < kWays; ++attempt) {
+        int core = env.random(0, kCores - 1);
+        if (env.knobs.extra_to_home[core] >= kLockBurstHold || env.caches[core]->outstanding() >= knobs.cache_outstanding) {
+          continue;
+        }
+        Addr addr = env.address(set, 0x300 + bursts * kWays + static_cast<uint32_t>(taken), 0);
+        if (!env.caches[core]->load(addr, 2)) continue;
+        held_cores.push_back({env.cycle() + 60, core, env.knobs.extra_to_home[core]});
+        env.knobs.extra_to_home[core] += kLockBurstHold;
+        ++taken;
+        ++issued;
+      }
+      ++bursts;
+    }
+    for (auto it = held_cores.begin(); it != held_cores.end();) {
+      if (it->until > env.cycle()) {
+        ++it;
+        continue;
+      }
+      env.knobs.extra_to_home[it->core] = it->extra;
+      it = held_cores.erase(it);
     }
 
     for (int core = 0; core < kCores && issued < plan.operations; ++core) {
@@ -208,6 +247,7 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
       next_report += 1000;
     }
   }
+  for (const Held& held : held_cores) env.knobs.extra_to_home[held.core] = held.extra;
   std::printf("  draining\n");
   env.drain();
   print_covers(env);
@@ -762,8 +802,10 @@ std::vector<TestCase> tests() {
        [](uint64_t seed) {
          RandomPlan plan;
          plan.chase_folds = true;
+         plan.lock_bursts = true;
          plan.races = {RACE_VICTIM_SHARER, RACE_PUTM_BACKINV, RACE_PUT_FORWARD, RACE_MERGE_LOCKED,
-                       RACE_FOLD_AFTER_INV, RACE_DEMOTION_PUT, RACE_UPGRADE_INV, RACE_ALTERNATING};
+                       RACE_FOLD_AFTER_INV, RACE_DEMOTION_PUT, RACE_UPGRADE_INV, RACE_ALTERNATING,
+                       RACE_LOCKED_SET};
          return random_traffic(seed, plan, "random");
        }},
       {"random_quiet",
@@ -773,8 +815,9 @@ std::vector<TestCase> tests() {
          plan.backpressure = false;
          plan.require_covers = false;
          plan.chase_folds = true;
+         plan.lock_bursts = true;
          plan.races = {RACE_VICTIM_SHARER, RACE_PUTM_BACKINV, RACE_PUT_FORWARD, RACE_FOLD_AFTER_INV,
-                       RACE_DEMOTION_PUT, RACE_UPGRADE_INV, RACE_ALTERNATING};
+                       RACE_DEMOTION_PUT, RACE_UPGRADE_INV, RACE_ALTERNATING, RACE_LOCKED_SET};
          return random_traffic(seed, plan, "random_quiet");
        }},
       {"random_modes",
