@@ -482,6 +482,7 @@ bool bypass_two(uint64_t seed, bool filler) {
   env.decision_hook = nullptr;
   BlockRecord rec = env.model.record(s.a1);
   if (rec.state != DirState::R || rec.owner != kCore1) env.fail("A1 is not core 1's region bit: " + rec.str());
+  if (env.model.record(s.a0).state != DirState::I) env.fail("A0 is still tracked after its PutE");
   check_owner(s, s.a1, kCore1, "A1");
   return end(s);
 }
@@ -583,6 +584,7 @@ bool park_broadcast(uint64_t seed, int gap) {
   Setup s(env, 650 + gap);
   s.covers.want("both GetS parked");
   s.covers.want("core 0 decided first");
+  s.covers.want("core 0 evicts a released entry");
   s.covers.want("core 1 demotes core 0");
   lock_ways(s, 0);
   std::set<int> parked;
@@ -597,6 +599,7 @@ bool park_broadcast(uint64_t seed, int gap) {
     if (d.src == kCore0) {
       first_done = true;
       s.covers.hit("core 0 decided first");
+      if (d.evict) s.covers.hit("core 0 evicts a released entry");
     } else if (d.src == kCore1) {
       if (!first_done) env.fail("core 1's GetS was decided ahead of core 0's");
       if (d.demotion) s.covers.hit("core 1 demotes core 0");
