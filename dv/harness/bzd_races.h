@@ -31,7 +31,7 @@ class Covers {
   std::map<std::string, uint64_t> counts_;
 };
 
-// Helpers of the directed race cases
+// Shared steps of the directed race cases
 Knobs race_knobs();
 bool start_race(Env& env);
 bool finish_race(Env& env, const Covers& covers, const std::string& what, uint64_t limit = 60000);
