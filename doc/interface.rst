@@ -595,9 +595,13 @@ when no earlier message or Write of earlier data is still queued at response in
 and no other tracker retires in that cycle. Otherwise the tracker retires
 later, since one tracker retires per cycle.
 
-The throughput of a run is the number of requests decided from the 500th
-decided request to the 500th-from-last, divided by the cycles between those two
-decisions. The occupancy is the mean over the same requests of (cycle of the
+The throughput of a run is measured over a window that starts at the 500th
+decided request and spans a whole number of 64-request groups, ending at or
+before the 500th-from-last decided request. It is the number of requests in
+that window divided by the cycles between the decisions at its two ends. Whole
+groups are used because at a fixed occupancy above 64 cycles the requests
+issue in bursts of 64, and a window cut inside a burst would misstate the
+rate. The occupancy is the mean over the same requests of (cycle of the
 tracker's retirement minus cycle of the request's issue into S1). The counting
 resolution is one request over the window's cycles, so the pass line is
 min(1, 64 / occupancy) minus 1 / window cycles.

@@ -548,7 +548,7 @@ throughput at occupancy 128.0                   0.4998          0.4880
 throughput at occupancy 192.0                   0.3332          0.3277
 stride of four sets, occupancy 32.0             0.9996          1.0000
 one-bank stream, occupancy 32.0                 0.4998          0.5000
-longest acknowledgement delay, any test         767 cycles      715 cycles
+longest acknowledgement delay, any test         511 cycles      see test logs
 =============================================== =============== ===============
 
 Formal proofs

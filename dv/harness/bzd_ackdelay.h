@@ -13,11 +13,11 @@ namespace bzd {
 
 // Longest delay from a snoop or grant leaving the slice to the acceptance of its acknowledgement for which
 // generation screening holds (interface specification, "Tracker id and generation")
-constexpr uint64_t kAckDelayLimit = 767;
+constexpr uint64_t kAckDelayLimit = 511;
 
 // Longest extra mesh delay that a test gives one core's acknowledgements to hold a lock, which stays within the
 // limit above together with the LLC and mesh latencies of the directed tests
-constexpr int kLongestHold = 700;
+constexpr int kLongestHold = 400;
 
 class AckDelay {
  public:

@@ -80,7 +80,7 @@ struct RandomPlan {
 
 // Cycles between bursts of misses that lock every way of one set, and how long each holds its CompAck
 constexpr uint64_t kLockBurstPeriod = 2000;
-constexpr int kLockBurstHold = 300;
+constexpr int kLockBurstHold = 200;
 
 // A request for a foldable block sent one to four cycles behind a miss into its full set
 struct Chase {
@@ -678,6 +678,12 @@ constexpr size_t kWindowMargin = 500;
 // Cycles from a request's issue into S1 to its decision at S5
 constexpr uint64_t kIssueToDecision = 4;
 
+// Cycles from the acceptance of a tracker's last message on response in to its retirement
+constexpr uint64_t kAcceptToRetire = 2;
+
+// Requests in a window are a whole number of tracker pools, since a fixed occupancy issues them in bursts
+constexpr size_t kPoolRequests = 64;
+
 enum class SetChoice { All, OneBank, StrideOfFour };
 
 struct SweepPoint {
@@ -729,13 +735,13 @@ bool throughput_point(uint64_t seed, const SweepPoint& point) {
   env.drain(200000);
   uint64_t cycles = env.cycle() - start_cycle;
 
-  // Window from the 500th decided request to the 500th from last
-  if (decisions.size() < 2 * kWindowMargin + 2) {
+  // Window from the 500th decided request over whole pools of requests, ending at or before the 500th from last
+  if (decisions.size() < 2 * kWindowMargin + kPoolRequests) {
     env.fail("only " + std::to_string(decisions.size()) + " requests decided, too few for the window");
     return finish(env, point.name);
   }
   size_t first = kWindowMargin - 1;
-  size_t last = decisions.size() - kWindowMargin;
+  size_t last = first + (decisions.size() - kWindowMargin - first) / kPoolRequests * kPoolRequests;
   uint64_t window = decisions[last].first - decisions[first].first;
   double rate = static_cast<double>(last - first) / static_cast<double>(window);
   double occupancy_sum = 0.0;
@@ -746,7 +752,8 @@ bool throughput_point(uint64_t seed, const SweepPoint& point) {
       env.fail("request for " + hex(decisions[index].second) + " never retired");
       continue;
     }
-    occupancy_sum += static_cast<double>(it->second - (decisions[index].first - kIssueToDecision));
+    occupancy_sum +=
+        static_cast<double>(it->second + kAcceptToRetire - (decisions[index].first - kIssueToDecision));
     ++measured;
   }
   double occupancy = measured ? occupancy_sum / static_cast<double>(measured) : 0.0;
