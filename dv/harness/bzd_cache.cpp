@@ -24,7 +24,7 @@ LineState Cache::state(Addr addr) const {
 int Cache::new_txn() {
   for (;;) {
     int txn = next_txn_++ & 0xff;
-    if (!misses_.count(txn) && !puts_.count(txn)) return txn;
+    if (!misses_.count(txn) && !puts_.count(txn) && !hostile_errors_.count(txn)) return txn;
   }
 }
 
@@ -229,22 +229,98 @@ void Cache::receive(const Message& msg) {
       break;
     }
     case OP_ERROR: {
-      auto miss = misses_.find(msg.txn);
-      auto put = puts_.find(msg.txn);
-      if (miss != misses_.end() && miss->second.addr == msg.addr) {
-        misses_by_addr_.erase(msg.addr);
-        misses_.erase(miss);
-      } else if (put != puts_.end() && put->second == msg.addr) {
-        writebacks_.erase(msg.addr);
-        puts_.erase(put);
-      } else {
-        env_.fail("core " + std::to_string(id_) + " got an Error for nothing outstanding: " + msg.str());
+      auto hostile = hostile_errors_.find(msg.txn);
+      if (hostile != hostile_errors_.end() && hostile->second.first == msg.addr) {
+        if (msg.err_code != hostile->second.second) {
+          env_.fail("core " + std::to_string(id_) + " got error code " + std::to_string(msg.err_code) + ", expected " +
+                    std::to_string(hostile->second.second) + ": " + msg.str());
+        }
+        hostile_errors_.erase(hostile);
+        break;
       }
-      ++completed_;
+      serve_elsewhere(msg);
       break;
     }
     default: env_.fail("core " + std::to_string(id_) + " received " + msg.str());
   }
+}
+
+// A request that a mode change sent to another home. That home is a stand-in that serves it from memory at
+// once, so the cache keeps no copy and the block leaves the test's view.
+void Cache::serve_elsewhere(const Message& error) {
+  std::string who = "core " + std::to_string(id_) + " ";
+  auto miss = misses_.find(error.txn);
+  auto put = puts_.find(error.txn);
+  bool is_miss = miss != misses_.end() && miss->second.addr == error.addr;
+  bool is_put = put != puts_.end() && put->second == error.addr;
+  if (!is_miss && !is_put) {
+    env_.fail(who + "got an Error for nothing outstanding: " + error.str());
+    return;
+  }
+  if (error.err_code != ERRC_HOME) env_.fail(who + "got an Error for a legal request: " + error.str());
+  const Mode& mode = env_.model.mode();
+  if (map_address(error.addr, mode.rlog, mode.hash).home == env_.knobs.home_id) {
+    env_.fail(who + "got Error (wrong home) for a block that the applied mode maps to this slice: " + error.str());
+  }
+  Addr addr = error.addr;
+  ++completed_;
+  ++env_.stats.rerouted;
+  if (is_put) {
+    auto wb = writebacks_.find(addr);
+    if (wb != writebacks_.end() && wb->second.dirty && !wb->second.hostile) {
+      env_.fail(who + "Put of " + hex(addr) + " answered with wrong home while its dirty data was never taken");
+    }
+    writebacks_.erase(addr);
+    puts_.erase(put);
+    return;
+  }
+  Miss served = miss->second;
+  misses_by_addr_.erase(addr);
+  misses_.erase(miss);
+  if (holds(addr)) set_line(addr, LineState::I);
+  auto golden = env_.golden.emplace(addr, LlcBank::initial(addr)).first;
+  BlockData memory = env_.llc.read(addr);
+  if (memory != golden->second) {
+    env_.fail(who + "re-sent " + opcode_name(served.opcode) + " of " + hex(addr) +
+              " finds memory without the last store after the flush");
+  }
+  if (served.store) {
+    memory[served.word] = (static_cast<uint64_t>(id_) << 56) | env_.unique_value();
+    golden->second = memory;
+    env_.llc.poke(addr, memory);
+  }
+}
+
+// A request that ingress must reject, answered with Error to this core
+bool Cache::hostile_request(Message msg, int err_code) {
+  msg.txn = new_txn();
+  hostile_errors_[msg.txn] = {msg.addr, err_code};
+  send(Channel::Request, msg);
+  return true;
+}
+
+// A block that an Inv took from this core, for an Upgrade from a former sharer
+bool Cache::former_sharer_line(Addr& addr) const {
+  for (auto it = former_.rbegin(); it != former_.rend(); ++it) {
+    if (!busy(*it) && !holds(*it)) {
+      addr = *it;
+      return true;
+    }
+  }
+  return false;
+}
+
+// Drop every line and request, as a reset of the slice does
+void Cache::drop_all() {
+  std::vector<Addr> held;
+  for (const auto& [addr, state] : states_) held.push_back(addr);
+  for (Addr addr : held) set_line(addr, LineState::I);
+  misses_.clear();
+  misses_by_addr_.clear();
+  puts_.clear();
+  writebacks_.clear();
+  hostile_errors_.clear();
+  former_.clear();
 }
 
 void Cache::fill(const Message& msg, bool grant_only) {
@@ -282,6 +358,11 @@ void Cache::fill(const Message& msg, bool grant_only) {
   ack.gen = msg.gen;
   ack.addr = addr;
   send(Channel::ResponseIn, ack);
+  if (env_.knobs.hostile_rate > 0 && env_.chance(env_.knobs.hostile_rate)) {
+    ack.src = id_;
+    ack.dst = env_.knobs.home_id;
+    env_.schedule_duplicate(ack, env_.random(1, 1000));
+  }
   misses_by_addr_.erase(addr);
   misses_.erase(it);
   ++completed_;
@@ -328,7 +409,11 @@ void Cache::snoop(const Message& msg) {
     case OP_INV: {
       LineState current = state(addr);
       if (current == LineState::E || current == LineState::M) env_.fail(who + "got Inv while holding E or M: " + msg.str());
-      if (current != LineState::I) set_line(addr, LineState::I);
+      if (current != LineState::I) {
+        set_line(addr, LineState::I);
+        former_.push_back(addr);
+        if (former_.size() > 8) former_.erase(former_.begin());
+      }
       ack.opcode = OP_INVACK;
       break;
     }
@@ -376,7 +461,7 @@ void Cache::snoop(const Message& msg) {
   if (env_.knobs.hostile_rate > 0 && env_.chance(env_.knobs.hostile_rate * 2)) {
     ack.src = id_;
     ack.dst = env_.knobs.home_id;
-    env_.schedule_duplicate(ack, env_.random(1, 300));
+    env_.schedule_duplicate(ack, env_.random(1, 1000));
   }
 }
 
@@ -387,6 +472,10 @@ void Cache::check_idle() const {
   }
   for (const auto& [txn, addr] : puts_) {
     env_.fail("core " + std::to_string(id_) + " still waits for the PutAck of " + hex(addr));
+  }
+  for (const auto& [txn, expected] : hostile_errors_) {
+    env_.fail("core " + std::to_string(id_) + " never got the Error for its hostile request to " +
+              hex(expected.first));
   }
 }
 

@@ -13,6 +13,15 @@
 namespace bzd {
 
 bool verbose = false;
+bool start_mode_set = false;
+Mode start_mode;
+
+const char* hostile_name(int kind) {
+  static const char* names[kNumHostileKinds] = {
+      "reserved opcode",          "wrong class",           "requester out of range", "misrouted address",
+      "reserved opcode on response in", "wrong class on response in", "source out of range on response in"};
+  return names[kind];
+}
 
 namespace {
 
@@ -34,6 +43,12 @@ BlockData read_block(const VlWide<16>& wide) {
     data[word] = (uint64_t{wide[2 * word + 1]} << 32) | wide[2 * word];
   }
   return data;
+}
+
+std::string hex_value(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
 }
 
 uint64_t mix(uint64_t value) {
@@ -74,6 +89,13 @@ void Mesh::send(Channel channel, const Message& msg, int latency_override) {
   uint64_t time = std::max(env_.cycle() + static_cast<uint64_t>(cycles), last);
   last = time;
   events_.push(Event{time, seq_++, channel, msg});
+}
+
+void Mesh::clear() {
+  events_ = {};
+  channel_time_.clear();
+  request_port.clear();
+  response_port.clear();
 }
 
 void Mesh::deliver(uint64_t now) {
@@ -216,6 +238,8 @@ void Env::fail(const std::string& what) {
   if (failures_ == 25) std::printf("ERROR %s: further errors suppressed\n", name_.c_str());
 }
 
+bool Env::irq() const { return top_->irq != 0; }
+
 bool Env::reset_walk_done() const { return !in_reset_ && cycle_ >= reset_done_ + kResetWalkCycles; }
 
 void Env::reset(int cycles) {
@@ -230,8 +254,14 @@ void Env::reset(int cycles) {
 
 void Env::trace(const Decision& decision) { traces_.push_back(decision); }
 
+// A block index beyond the region moves into the upper field, so the block stays in this home and set
 Addr Env::address(int set, uint32_t upper, int rbi) const {
-  return make_address(upper, set, knobs.home_id, rbi, model.mode().rlog, model.mode().hash);
+  int rlog = model.mode().rlog;
+  if (rbi >= (1 << rlog)) {
+    upper = (upper << (4 - rlog)) | static_cast<uint32_t>(rbi >> rlog);
+    rbi &= (1 << rlog) - 1;
+  }
+  return make_address(upper, set, knobs.home_id, rbi, rlog, model.mode().hash);
 }
 
 void Env::drive_inputs() {
@@ -389,6 +419,7 @@ void Env::process_edge() {
     if (verbose) std::printf("%8llu llc %s\n", (unsigned long long)cycle_, sample_.llc_cmd.str().c_str());
     model.llc_request(cycle_, sample_.llc_cmd);
     llc.accept(cycle_, sample_.llc_cmd);
+    if (sample_.llc_cmd.op == LLC_FLUSH) flush_cycle_ = cycle_;
     if (sample_.llc_cmd.op == LLC_WRITE) dirty_blocks_.insert(sample_.llc_cmd.addr);
   }
 
@@ -396,6 +427,11 @@ void Env::process_edge() {
   if (sample_.request_in) {
     ++stats.flits[0];
     if (request_in_.next == 0) request_in_.head_cycle = cycle_;
+    if (request_in_.next == 0 && !model.request_in_open() && cycle_ > mode_write_cycle_ + kStopWindow - 1) {
+      fail("request in accepted the head of " + request_in_.msg.str() + " " +
+           std::to_string(cycle_ - mode_write_cycle_) + " cycles after the MODE write");
+    }
+    if (request_in_.next == 0 && request_in_.flits.size() > 1) model.request_receiving(true);
     if (++request_in_.next == request_in_.flits.size()) {
       request_in_.active = false;
       ++stats.accepted;
@@ -417,12 +453,20 @@ void Env::process_edge() {
     }
   }
   if (sample_.llc_rsp) {
-    if (llc.response().first == LLCR_WRITE_DONE) llc.write_done();
+    if (llc.response().first == LLCR_WRITE_DONE) {
+      llc.write_done();
+      last_write_done_cycle_ = cycle_;
+    }
+    if (llc.response().first == LLCR_FLUSH_DONE) {
+      flush_done_cycle_ = cycle_;
+      model.flush_done(cycle_);
+    }
     llc.pop_response();
   }
 }
 
 void Env::finish_cycle() {
+  if (!in_reset_) model.tick(cycle_);
   for (Addr addr : dirty_blocks_) check_block(addr);
   dirty_blocks_.clear();
   if (cycle_ % 4096 == 0) sweep_invariants();
@@ -528,34 +572,125 @@ bool Env::write_reg(uint32_t offset, uint32_t value) {
   return !error;
 }
 
-// Drain, flush and commit a new mode, as the host does for every slice
-bool Env::change_mode(const Mode& next) {
-  uint32_t value = (static_cast<uint32_t>(next.rlog) << BZD_MODE_RLOG_SHIFT) |
-                   (next.hash ? BZD_MODE_HASH_MASK : 0u) | (next.lazy ? BZD_MODE_LAZY_MASK : 0u);
+// Mode sequence
+
+uint32_t Env::mode_value(const Mode& mode) {
+  return (static_cast<uint32_t>(mode.rlog) << BZD_MODE_RLOG_SHIFT) | (mode.hash ? BZD_MODE_HASH_MASK : 0u) |
+         (mode.lazy ? BZD_MODE_LAZY_MASK : 0u);
+}
+
+// Write MODE and check the answer, the pending mode and the drain bit
+bool Env::write_mode(const Mode& next) {
+  int failures_before = failures_;
+  uint32_t value = mode_value(next);
+  bool walk = !reset_walk_done();
   bool accepted = write_reg(BZD_MODE_OFFSET, value);
-  bool expected = model.mode_write(cycle_, next, !reset_walk_done());
+  bool expected = model.mode_write(cycle_, next, walk);
+  if (expected) mode_write_cycle_ = cycle_;
   if (accepted != expected) {
-    fail(std::string("MODE write ") + (accepted ? "accepted" : "refused") + ", the model expects the opposite");
+    fail(std::string("MODE write of ") + hex_value(value) + (accepted ? " accepted" : " refused with PSLVERR") +
+         ", the specification " + (expected ? "accepts it" : "refuses it"));
     return false;
   }
+  uint32_t mode = read_reg(BZD_MODE_OFFSET) & (BZD_MODE_RLOG_MASK | BZD_MODE_HASH_MASK | BZD_MODE_LAZY_MASK);
+  uint32_t want = mode_value(model.pending_mode());
+  if (mode != want) fail("MODE reads " + hex_value(mode) + " after the write, expected " + hex_value(want));
   if (!accepted) return false;
+  uint32_t status = read_reg(BZD_STATUS_OFFSET);
+  if (!(status & BZD_STATUS_DRAIN_MASK) || (status & BZD_STATUS_FLUSHED_MASK)) {
+    fail("STATUS reads " + hex_value(status) + " right after an accepted MODE write, expected the drain bit alone");
+  }
+  return failures_ == failures_before;
+}
+
+// Poll STATUS until flushed. The drain bit must stay up until then and flushed must follow FlushDone.
+bool Env::wait_flushed(uint64_t limit) {
   uint32_t status = 0;
   bool flushed = run_until(
       [&] {
         status = read_reg(BZD_STATUS_OFFSET);
-        return (status & BZD_STATUS_FLUSHED_MASK) != 0;
+        if (status & BZD_STATUS_FLUSHED_MASK) return true;
+        if (!(status & BZD_STATUS_DRAIN_MASK)) {
+          fail("STATUS reads " + hex_value(status) + " during the mode sequence, the drain bit fell before flushed");
+          return true;
+        }
+        return false;
       },
-      5000, "STATUS flushed");
-  if (!flushed) {
+      limit, "STATUS flushed");
+  if (!flushed || failed()) {
     std::printf("  STATUS reads 0x%x after the MODE write\n", status);
+    std::vector<std::string> lines = model.leftovers();
+    for (size_t index = 0; index < lines.size() && index < 20; ++index) std::printf("  %s\n", lines[index].c_str());
+    if (lines.size() > 20) std::printf("  and %zu more\n", lines.size() - 20);
     return false;
   }
-  if (!model.flushed()) fail("STATUS shows flushed before the Flush reached the LLC bank");
-  write_reg(BZD_CONTROL_OFFSET, BZD_CONTROL_COMMIT_MASK);
-  model.commit(cycle_);
-  uint32_t mode = read_reg(BZD_MODE_OFFSET);
-  if ((mode & (BZD_MODE_RLOG_MASK | BZD_MODE_HASH_MASK | BZD_MODE_LAZY_MASK)) != value) fail("MODE reads " + std::to_string(mode) + " after the commit");
+  if (status & BZD_STATUS_DRAIN_MASK) fail("STATUS shows drain and flushed at once");
+  if (!model.flushed()) fail("STATUS shows flushed before FlushDone reached the slice");
   return !failed();
+}
+
+// Write the commit bit. It applies the pending mode only while flushed.
+bool Env::commit_mode() {
+  uint32_t before = read_reg(BZD_STATUS_OFFSET);
+  bool error = false;
+  bool done = false;
+  apb.push({true, BZD_CONTROL_OFFSET, BZD_CONTROL_COMMIT_MASK, [&](uint32_t, bool err) {
+              error = err;
+              done = true;
+            }});
+  run_until([&] { return done; }, 100, "an APB write");
+  bool applied = model.commit(cycle_);
+  if (error) fail("CONTROL write answered with PSLVERR");
+  uint32_t mode = read_reg(BZD_MODE_OFFSET) & (BZD_MODE_RLOG_MASK | BZD_MODE_HASH_MASK | BZD_MODE_LAZY_MASK);
+  uint32_t status = read_reg(BZD_STATUS_OFFSET);
+  uint32_t want = mode_value(model.pending_mode());
+  if (mode != want) fail("MODE reads " + hex_value(mode) + " after the commit, expected " + hex_value(want));
+  uint32_t sequence = BZD_STATUS_DRAIN_MASK | BZD_STATUS_FLUSHED_MASK;
+  if (applied && (status & sequence)) fail("STATUS reads " + hex_value(status) + " after a commit while flushed");
+  if (!applied && (status & BZD_STATUS_FLUSHED_MASK) != (before & BZD_STATUS_FLUSHED_MASK)) {
+    fail("an ignored commit changed STATUS from " + hex_value(before) + " to " + hex_value(status));
+  }
+  return applied;
+}
+
+// Drain, flush and commit a new mode, as the host does for every slice
+bool Env::change_mode(const Mode& next) {
+  std::printf("  mode change to a region of %d blocks, hashed %d, lazy merge %d in cycle %llu\n", 1 << next.rlog,
+              next.hash, next.lazy, (unsigned long long)cycle_);
+  if (!write_mode(next)) return false;
+  if (!wait_flushed()) return false;
+  std::printf("  flushed in cycle %llu after %llu flush evictions, Flush in cycle %llu, last WriteDone in cycle %llu\n",
+              (unsigned long long)cycle_, (unsigned long long)model.flush_evictions(),
+              (unsigned long long)flush_cycle_, (unsigned long long)last_write_done_cycle_);
+  if (!commit_mode()) {
+    fail("the commit while flushed was not applied");
+    return false;
+  }
+  return !failed();
+}
+
+// Set the run's mode through the sequence after the reset walk
+bool Env::apply_start_mode() {
+  if (!start_mode_set) return true;
+  Mode next = start_mode;
+  next.pace = model.mode().pace;
+  if (mode_value(next) == mode_value(model.mode())) return true;
+  return change_mode(next);
+}
+
+// Reset in mid-test. The mesh links, caches and LLC responses are reset with the slice, and memory keeps its
+// contents.
+void Env::restart(int cycles) {
+  mesh.clear();
+  llc.reset_bank();
+  for (auto& cache : caches) cache->drop_all();
+  delayed_.clear();
+  request_in_ = Inbound{};
+  response_in_ = Inbound{};
+  snoop_credit_times_.clear();
+  response_credit_times_.clear();
+  model.reset();
+  reset(cycles);
 }
 
 // Counters, error log and interrupt against the model, once the slice is quiet
@@ -693,6 +828,66 @@ void Env::inject_stray_ack() {
 
 void Env::schedule_duplicate(const Message& ack, int delay) {
   delayed_.push_back({cycle_ + static_cast<uint64_t>(delay), ack});
+}
+
+// A block address whose home under the applied mode is another slice
+Addr Env::misrouted_address(int set, uint32_t upper) {
+  int other = (knobs.home_id + random(1, 127)) & 0x7f;
+  return make_address(upper, set, other, 0, model.mode().rlog, model.mode().hash);
+}
+
+// Requests that ingress must reject. Errors go back to the sending core, which expects them.
+bool Env::inject_hostile_request(int kind, int core, Addr addr) {
+  static const int reserved[] = {7, 12, 13, 14, 15, 21, 22, 23, 27, 29, 30, 31};
+  static const int wrong_class[] = {OP_INV, OP_BACKINV, OP_FWDGETS, OP_INVACK, OP_FWDACK, OP_COMPACK, OP_GRANTM,
+                                    OP_PUTACK, OP_ERROR};
+  Message msg;
+  msg.addr = addr;
+  msg.dst = knobs.home_id;
+  switch (kind) {
+    case HOSTILE_RESERVED:
+      msg.opcode = reserved[random(0, 11)];
+      if (!caches[core]->hostile_request(msg, ERRC_RESERVED)) return false;
+      break;
+    case HOSTILE_CLASS:
+      msg.opcode = wrong_class[random(0, 8)];
+      if (!caches[core]->hostile_request(msg, ERRC_CLASS)) return false;
+      break;
+    case HOSTILE_MISROUTED:
+      msg.opcode = random(OP_GETS, OP_PUTE);
+      if (!caches[core]->hostile_request(msg, ERRC_HOME)) return false;
+      break;
+    default:
+      msg.opcode = random(OP_GETS, OP_PUTE);
+      msg.src = random(kCores, 255);
+      msg.txn = random(0, 255);
+      mesh.send(Channel::Request, msg, random(2, 12));
+  }
+  ++stats.hostile[kind];
+  return true;
+}
+
+// Responses that ingress must drop
+bool Env::inject_hostile_response(int kind, int core) {
+  static const int reserved[] = {7, 12, 13, 14, 15, 21, 22, 23, 27, 29, 30, 31};
+  static const int wrong_class[] = {OP_GETS, OP_GETM, OP_UPGRADE, OP_PUTS, OP_PUTE, OP_INV, OP_BACKINV, OP_GRANTM,
+                                    OP_PUTACK, OP_ERROR};
+  Message msg;
+  msg.src = core;
+  msg.dst = knobs.home_id;
+  msg.tracker = random(0, kTrackers - 1);
+  msg.gen = random(0, 255);
+  msg.addr = address(random(0, kSets - 1), static_cast<uint32_t>(random(1, 0xfff)), 0);
+  switch (kind) {
+    case HOSTILE_RSP_RESERVED: msg.opcode = reserved[random(0, 11)]; break;
+    case HOSTILE_RSP_CLASS: msg.opcode = wrong_class[random(0, 9)]; break;
+    default:
+      msg.opcode = OP_INVACK;
+      msg.src = random(kCores, 255);
+  }
+  mesh.send(Channel::ResponseIn, msg, random(2, 12));
+  ++stats.hostile[kind];
+  return true;
 }
 
 }  // namespace bzd

@@ -66,6 +66,7 @@ class Mesh {
   explicit Mesh(Env& env) : env_(env) {}
   void send(Channel channel, const Message& msg, int latency_override = -1);
   void deliver(uint64_t now);
+  void clear();
   int latency(Channel channel, int src, int dst);
 
   std::deque<Message> request_port;
@@ -100,6 +101,13 @@ class LlcBank {
   void pop_response() { responses_.pop_front(); }
   size_t busy() const { return pending_.size() + responses_.size(); }
   void write_done() { --writes_outstanding_; }
+  void poke(Addr addr, const BlockData& data) { memory_[addr] = data; }
+  void reset_bank() {
+    responses_.clear();
+    pending_ = {};
+    block_time_.clear();
+    writes_outstanding_ = 0;
+  }
 
   static BlockData initial(Addr addr);
 
@@ -130,7 +138,7 @@ class Cache {
   Cache(Env& env, int id) : env_(env), id_(id) {}
 
   bool busy(Addr addr) const { return misses_by_addr_.count(addr) || writebacks_.count(addr); }
-  int outstanding() const { return static_cast<int>(misses_.size() + puts_.size()); }
+  int outstanding() const { return static_cast<int>(misses_.size() + puts_.size() + hostile_errors_.size()); }
   LineState state(Addr addr) const;
   bool holds(Addr addr) const { return state(addr) != LineState::I; }
   const std::unordered_map<Addr, LineState>& lines() const { return states_; }
@@ -142,6 +150,9 @@ class Cache {
   bool evict_any();
   bool hostile_put(Addr addr, int opcode, int latency = -1);
   bool hostile_upgrade(Addr addr, int latency = -1);
+  bool hostile_request(Message msg, int err_code);
+  bool former_sharer_line(Addr& addr) const;
+  void drop_all();
 
   void receive(const Message& msg);
   void check_idle() const;
@@ -173,6 +184,7 @@ class Cache {
   void do_store(Addr addr, int word);
   void snoop(const Message& msg);
   void fill(const Message& msg, bool grant_only);
+  void serve_elsewhere(const Message& error);
 
   Env& env_;
   int id_;
@@ -183,6 +195,8 @@ class Cache {
   std::unordered_map<Addr, int> misses_by_addr_;
   std::map<int, Addr> puts_;
   std::unordered_map<Addr, Writeback> writebacks_;
+  std::map<int, std::pair<Addr, int>> hostile_errors_;
+  std::vector<Addr> former_;
   int next_txn_ = 0;
   uint64_t completed_ = 0;
 };
@@ -221,7 +235,26 @@ struct Stats {
   std::vector<FirstFlit> first_flit;
   uint64_t flits[5] = {};
   uint64_t max_completion = 0;
+  uint64_t rerouted = 0;
+  uint64_t hostile[8] = {};
 };
+
+// Hostile messages that ingress rejects
+enum HostileKind : int {
+  HOSTILE_RESERVED = 0,
+  HOSTILE_CLASS,
+  HOSTILE_RANGE,
+  HOSTILE_MISROUTED,
+  HOSTILE_RSP_RESERVED,
+  HOSTILE_RSP_CLASS,
+  HOSTILE_RSP_RANGE,
+  kNumHostileKinds,
+};
+const char* hostile_name(int kind);
+
+// Mode that every test of the run sets through the mode sequence after its first reset
+extern bool start_mode_set;
+extern Mode start_mode;
 
 class Env {
  public:
@@ -241,6 +274,20 @@ class Env {
   bool write_reg(uint32_t offset, uint32_t value);
   bool check_registers();
   bool change_mode(const Mode& next);
+
+  // Mode sequence, one step at a time, as the host runs it for every slice
+  static uint32_t mode_value(const Mode& mode);
+  bool write_mode(const Mode& next);
+  bool wait_flushed(uint64_t limit = 400000);
+  bool commit_mode();
+  bool apply_start_mode();
+  uint64_t mode_write_cycle() const { return mode_write_cycle_; }
+  uint64_t flush_cycle() const { return flush_cycle_; }
+  uint64_t flush_done_cycle() const { return flush_done_cycle_; }
+  uint64_t last_write_done_cycle() const { return last_write_done_cycle_; }
+
+  // Reset of the slice in mid-test, with the mesh, the caches and the LLC responses
+  void restart(int cycles = 4);
 
   // Failure reporting
   void fail(const std::string& what);
@@ -263,6 +310,11 @@ class Env {
   // Hostile acknowledgements
   void inject_stray_ack();
   void schedule_duplicate(const Message& ack, int delay);
+
+  // Hostile messages that ingress rejects
+  bool inject_hostile_request(int kind, int core, Addr addr);
+  bool inject_hostile_response(int kind, int core);
+  Addr misrouted_address(int set, uint32_t upper);
 
   // Pieces
   uint64_t cycle() const { return cycle_; }
@@ -342,9 +394,14 @@ class Env {
   std::map<std::tuple<int, int, int, Addr>, uint64_t> accept_cycles_;
   std::set<std::tuple<int, int, int, Addr>> looked_up_;
   std::vector<std::pair<uint64_t, Message>> delayed_;
+  uint64_t mode_write_cycle_ = 0;
+  uint64_t flush_cycle_ = 0;
+  uint64_t flush_done_cycle_ = 0;
+  uint64_t last_write_done_cycle_ = 0;
 
  public:
   bool reset_walk_done() const;
+  bool irq() const;
 };
 
 }  // namespace bzd

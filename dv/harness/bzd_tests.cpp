@@ -11,6 +11,7 @@
 #include <string>
 
 #include "bzd_env.h"
+#include "bzd_modes.h"
 #include "bzd_races.h"
 #include "bzd_regs.h"
 #include "verilated.h"
@@ -40,7 +41,7 @@ Knobs directed_knobs() {
 
 bool start(Env& env) {
   env.reset();
-  return env.wait_ready();
+  return env.wait_ready() && env.apply_start_mode();
 }
 
 bool finish(Env& env, const char* what) {
@@ -48,6 +49,11 @@ bool finish(Env& env, const char* what) {
   bool ok = !env.failed();
   std::printf("%s %s\n", ok ? "PASS" : "FAIL", what);
   return ok;
+}
+
+std::string mode_summary(const Mode& mode) {
+  return "mode: region of " + std::to_string(1 << mode.rlog) + " blocks, hashed " + std::to_string(mode.hash) +
+         ", lazy merge " + std::to_string(mode.lazy);
 }
 
 void print_covers(const Env& env) {
@@ -61,8 +67,6 @@ void print_covers(const Env& env) {
 // Random traffic
 
 struct RandomPlan {
-  Mode mode;
-  bool set_mode = false;
   int sets = 10;
   int regions_per_set = 12;
   int operations = 4000;
@@ -90,14 +94,7 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
   std::printf("%s: seed %llu, %d operations over %d sets of %d regions\n", name, (unsigned long long)seed,
               plan.operations, plan.sets, plan.regions_per_set);
   if (!start(env)) return false;
-  if (plan.set_mode) {
-    std::printf("  mode: region of %d blocks, hashed %d, lazy merge %d\n", 1 << plan.mode.rlog, plan.mode.hash,
-                plan.mode.lazy);
-    if (!env.change_mode(plan.mode)) {
-      std::printf("FAIL %s: the mode change did not complete\n", name);
-      return false;
-    }
-  }
+  std::printf("  %s\n", mode_summary(env.model.mode()).c_str());
 
   // Pick a few sets of many regions, and one favourite region per core
   std::vector<int> sets;
@@ -133,22 +130,7 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
       double pick = env.random(0, 999) / 1000.0;
       bool done = false;
       if (plan.hostile && pick < 0.01) {
-        switch (env.random(0, 2)) {
-          case 0:
-            env.inject_stray_ack();
-            done = true;
-            break;
-          case 1: {
-            BlockRecord rec = env.model.record(addr);
-            bool owner = (rec.state == DirState::EM || rec.state == DirState::R) && rec.owner == core;
-            if (!owner && cache.state(addr) != LineState::E && cache.state(addr) != LineState::M) {
-              done = cache.hostile_put(addr, OP_PUTM);
-            }
-            break;
-          }
-          default:
-            if (!env.model.record(addr).sharers[core]) done = cache.hostile_upgrade(addr);
-        }
+        done = hostile_operation(env, core, addr, {});
       } else if (pick < 0.08) {
         done = cache.evict_any();
       } else if (own ? pick < 0.5 : pick < 0.85) {
@@ -171,11 +153,20 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
   std::printf("  %llu requests accepted, %llu decided, %llu parked lookups, longest request %llu cycles\n",
               (unsigned long long)env.stats.accepted, (unsigned long long)env.stats.decided,
               (unsigned long long)env.stats.parked, (unsigned long long)env.stats.max_completion);
+  std::printf("  hostile messages:");
+  for (int kind = 0; kind < kNumHostileKinds; ++kind) {
+    std::printf("%s %s %llu", kind ? "," : "", hostile_name(kind), (unsigned long long)env.stats.hostile[kind]);
+  }
+  std::printf("\n");
   std::printf("  registers against the model\n");
   env.check_registers();
 
   if (plan.require_covers) {
     for (int cover : {COV_DEMOTION, COV_FOLD, COV_REGION_EVICT, COV_COMPACK_FIRST, COV_STALE_PUT}) {
+      if (!cover_possible(cover, env.model.mode())) {
+        std::printf("  cover point %s not required, the mode cannot reach it\n", cover_name(cover));
+        continue;
+      }
       if (env.model.cover(cover) == 0) env.fail(std::string("cover point not reached: ") + cover_name(cover));
     }
   }
@@ -235,6 +226,10 @@ bool same_set_fold_then_lookup(uint64_t seed, int gap) {
   Knobs knobs = directed_knobs();
   Env env(knobs, seed, "same_set");
   if (!start(env)) return false;
+  if (!cover_possible(COV_FOLD, env.model.mode())) {
+    std::printf("SKIP same set: fold then lookup, gap %d, since the mode never folds\n", gap);
+    return true;
+  }
   int set = 300 + gap;
   int owner = 5;
   Addr base = env.address(set, 0x200, 0);
@@ -601,22 +596,6 @@ std::vector<TestCase> tests() {
          plan.require_covers = false;
          return random_traffic(seed, plan, "random_quiet");
        }},
-      {"random_modes",
-       [](uint64_t seed) {
-         bool ok = true;
-         RandomPlan plan;
-         plan.set_mode = true;
-         plan.operations = 2500;
-         plan.require_covers = false;
-         plan.mode.lazy = false;
-         ok &= random_traffic(seed, plan, "random, lazy merge off");
-         plan.mode.rlog = 0;
-         ok &= random_traffic(seed, plan, "random, plain sparse");
-         plan.mode.rlog = 4;
-         plan.mode.hash = true;
-         ok &= random_traffic(seed, plan, "random, 16-block regions, hashed");
-         return ok;
-       }},
       {"same_set",
        [](uint64_t seed) {
          bool ok = true;
@@ -646,6 +625,7 @@ std::vector<TestCase> tests() {
       {"throughput", throughput},
   };
   for (const auto& race : race_tests()) list.push_back({race.name, race.run});
+  for (const auto& test : mode_tests()) list.push_back({test.name, test.run});
   return list;
 }
 
@@ -655,7 +635,10 @@ const std::map<std::string, std::vector<std::string>>& groups() {
       {"directed", {"same_set", "same_block", "retry_full", "compack_first", "hostile_puts", "duplicate_acks"}},
       {"perf", {"latency"}},
       {"throughput", {"throughput"}},
-      {"modes", {"random_modes"}},
+      {"modes", {"mode_registers", "mode_reset", "mode_flush_paced", "mode_traffic"}},
+      {"errors", {"error_log"}},
+      {"suite", {"random", "same_set", "same_block", "retry_full", "compack_first", "hostile_puts",
+                 "duplicate_acks"}},
       {"quiet", {"random_quiet"}},
       {"races", {"race_victim_gets", "race_putm_backinv", "race_put_forward", "race_merge_locked",
                  "race_full_region", "race_demotion_put", "race_upgrade_inv", "race_alternating",
@@ -677,6 +660,13 @@ int main(int argc, char** argv) {
     if (!std::strncmp(arg, "+test=", 6)) name = arg + 6;
     if (!std::strncmp(arg, "+seed=", 6)) seed = std::strtoull(arg + 6, nullptr, 0);
     if (!std::strcmp(arg, "+verbose")) verbose = true;
+    if (!std::strncmp(arg, "+mode=", 6)) {
+      uint32_t value = static_cast<uint32_t>(std::strtoul(arg + 6, nullptr, 0));
+      start_mode_set = true;
+      start_mode.rlog = static_cast<int>((value & BZD_MODE_RLOG_MASK) >> BZD_MODE_RLOG_SHIFT);
+      start_mode.hash = (value & BZD_MODE_HASH_MASK) != 0;
+      start_mode.lazy = (value & BZD_MODE_LAZY_MASK) != 0;
+    }
     if (!std::strncmp(arg, "+verilator+seed+", 16)) seed = std::strtoull(arg + 16, nullptr, 0);
   }
 

@@ -1,7 +1,7 @@
 # Top-level tests against the reference model
 
 TOP_HARNESS_CPP := dv/model/bzd_ref_model.cpp dv/harness/bzd_env.cpp dv/harness/bzd_cache.cpp \
-  dv/harness/bzd_tests.cpp dv/harness/bzd_races.cpp
+  dv/harness/bzd_tests.cpp dv/harness/bzd_races.cpp dv/harness/bzd_modes.cpp
 TOP_HARNESS_SOURCES := -f rtl/bzd_sim.f -f rtl/bzd.f -f rtl/bzd_chk.f dv/harness/bzd_trace_mon.sv
 
 # Compile the generated design without optimization. It builds in about three minutes on two jobs, and the
@@ -19,14 +19,27 @@ top_random_FLAGS := $(TOP_HARNESS_FLAGS)
 top_random_ARGS := +test=random
 top_random_SEEDS := 1 2 3 4
 
+# The random and directed suite in other modes, each set through the mode sequence after reset
+TOP_MODE_SUITES := top_suite_r1 top_suite_r2 top_suite_r4 top_suite_r16 top_suite_hash top_suite_nolazy
+top_suite_r1_ARGS := +test=suite +mode=0x20
+top_suite_r2_ARGS := +test=suite +mode=0x21
+top_suite_r4_ARGS := +test=suite +mode=0x22
+top_suite_r16_ARGS := +test=suite +mode=0x24
+top_suite_hash_ARGS := +test=suite +mode=0x33
+top_suite_nolazy_ARGS := +test=suite +mode=0x03
+$(foreach test,$(TOP_MODE_SUITES),$(eval $(test)_SEEDS := 1 2))
+
 # Groups that run the harness of top_random, to avoid building the design once per group
 TOP_SHARED_TESTS := top_directed top_perf top_throughput top_modes top_quiet top_races top_races16 top_storm
+TOP_SHARED_TESTS += top_errors $(TOP_MODE_SUITES)
 TESTS += $(TOP_SHARED_TESTS)
 
 top_directed_ARGS := +test=directed
 top_perf_ARGS := +test=perf
 top_throughput_ARGS := +test=throughput
 top_modes_ARGS := +test=modes
+top_modes_SEEDS := 1 2
+top_errors_ARGS := +test=errors
 top_quiet_ARGS := +test=quiet
 top_quiet_SEEDS := 1 2
 

@@ -610,6 +610,7 @@ void RefModel::maybe_retire(uint64_t txn_id, uint64_t cycle) {
     }
   }
   txns_.erase(it);
+  maybe_start_flush(cycle);
 }
 
 bool RefModel::binding_ok(const Txn& txn, int tid, int gen, std::string& why) const {
@@ -716,15 +717,9 @@ void RefModel::match(Port port, uint64_t cycle, const Message* msg, const LlcCom
   }
   if (port == Port::Llc && cmd->op == LLC_FLUSH) {
     if (!txns_.empty() || !pending_.empty() || expected_[static_cast<int>(Port::Llc)].size() > 1) {
-      fail(cycle, "Flush sent before the drain completed");
+      fail(cycle, "Flush sent before every tracker of the flush retired and every Write was sent");
     }
-    for (const auto& set : sets_) {
-      if (!set.empty()) {
-        fail(cycle, "Flush sent while the directory still holds entries");
-        break;
-      }
-    }
-    flushed_ = true;
+    phase_ = ModePhase::FlushSent;
   }
 
   Expected exp = *chosen;
@@ -787,6 +782,11 @@ void RefModel::llc_request(uint64_t cycle, const LlcCommand& cmd) {
     fail(cycle, "LLC command with op 0");
     return;
   }
+  if (cmd.op == LLC_FLUSH && (cmd.addr || cmd.core || cmd.txn || cmd.grant || cmd.tracker || cmd.gen ||
+                              cmd.data != BlockData{})) {
+    fail(cycle, "Flush with a nonzero field: addr " + std::to_string(cmd.addr) + " core " + std::to_string(cmd.core) +
+                    " txn " + std::to_string(cmd.txn) + " tracker " + std::to_string(cmd.tracker));
+  }
   LlcCommand seen = cmd;
   if (cmd.op != LLC_READSEND) {
     seen.tracker = 0;
@@ -798,6 +798,10 @@ void RefModel::llc_request(uint64_t cycle, const LlcCommand& cmd) {
 // Inputs
 
 void RefModel::request(uint64_t cycle, const Message& msg) {
+  receiving_ = false;
+  if (phase_ == ModePhase::Flushing || phase_ == ModePhase::FlushSent || phase_ == ModePhase::Flushed) {
+    fail(cycle, "request in accepted " + msg.str() + " while it must stay stopped for a mode change");
+  }
   if (msg.src > kCores - 1) {
     reject(cycle, LOG_RANGE, msg.src, msg.addr);
     return;
@@ -972,6 +976,7 @@ void RefModel::decide(uint64_t cycle, const Decision& d) {
   deciding_opcode_ = req.msg.opcode;
   decide_request(cycle, d, req);
   deciding_opcode_ = 0;
+  maybe_start_flush(cycle);
 }
 
 void RefModel::decide_request(uint64_t cycle, const Decision& d, const Pending& req) {
@@ -1373,52 +1378,114 @@ void RefModel::evict_entry(uint64_t cycle, const Entry& victim) {
   }
 }
 
-// Internal lookups of the flush walk carry no request
+// Internal lookups of the flush walk carry no request. Each names one entry that the walk must evict, in
+// increasing set order, and never folds.
 void RefModel::decide_internal(uint64_t cycle, const Decision& d) {
-  if (!d.evict) return;
-  if (!draining_) fail(cycle, "internal eviction outside a drain: " + d.str());
-  auto& set = sets_[d.set];
-  auto victim = set.end();
-  for (auto it = set.begin(); it != set.end(); ++it) {
-    if (d.victim_region ? (it->region && it->addr == d.victim_addr && it->owner == d.victim_owner)
-                        : (!it->region && it->addr == d.victim_addr)) {
-      victim = it;
-    }
-  }
-  if (victim == set.end()) {
-    fail(cycle, "flush step names an entry the model does not hold: " + d.str());
+  if (!d.evict && !d.fold) return;
+  if (phase_ != ModePhase::Flushing) {
+    fail(cycle, "internal eviction outside a flush walk: " + d.str());
     return;
   }
-  Entry gone = *victim;
-  set.erase(victim);
-  evict_entry(cycle, gone);
+  if (d.fold) fail(cycle, "flush step folds: " + d.str());
+  if (d.set < flush_last_set_) {
+    fail(cycle, "flush step in set " + std::to_string(d.set) + " after the walk reached set " +
+                    std::to_string(flush_last_set_));
+  }
+  flush_last_set_ = std::max(flush_last_set_, d.set);
+  for (auto& entry : flush_entries_) {
+    if (entry.walked || entry.set != d.set || entry.region != d.victim_region || entry.addr != d.victim_addr) continue;
+    if (entry.region && entry.owner != d.victim_owner) continue;
+    entry.walked = true;
+    return;
+  }
+  fail(cycle, "flush step names an entry the model does not hold: " + d.str());
+}
+
+// The walk starts once every accepted request is decided and every tracker has retired. The model evicts
+// every entry at that moment, so it accepts the walk's messages in any order.
+void RefModel::maybe_start_flush(uint64_t cycle) {
+  if (phase_ != ModePhase::Draining || receiving_ || cycle < flush_hold_until_ || !txns_.empty() ||
+      !pending_.empty()) {
+    return;
+  }
+  phase_ = ModePhase::Flushing;
+  flush_started_ = cycle;
+  flush_entries_.clear();
+  flush_last_set_ = 0;
+  for (int set = 0; set < kSets; ++set) {
+    std::vector<Entry> entries = sets_[set];
+    sets_[set].clear();
+    for (const Entry& entry : entries) {
+      FlushEntry walked;
+      walked.region = entry.region;
+      walked.addr = entry.addr;
+      walked.owner = entry.owner;
+      walked.set = set;
+      flush_entries_.push_back(walked);
+      evict_entry(cycle, entry);
+      ++flush_evictions_;
+    }
+  }
+  LlcCommand flush;
+  flush.op = LLC_FLUSH;
+  expect_llc(flush, 0, 0, cycle);
 }
 
 bool RefModel::mode_write(uint64_t cycle, const Mode& next, bool walk_running) {
-  (void)cycle;
-  if (walk_running || draining_ || next.rlog > 4) {
+  if (walk_running || phase_ != ModePhase::Running || next.rlog > 4) {
     ++counters_[CNT_REFUSED];
     log_event(LOG_REFUSED, 0, 0, IRQ_REFUSED);
     return false;
   }
-  draining_ = true;
-  flushed_ = false;
+  phase_ = ModePhase::Draining;
   next_mode_ = next;
   next_mode_.pace = mode_.pace;
-  LlcCommand flush;
-  flush.op = LLC_FLUSH;
-  expect_llc(flush, 0, 0, cycle);
+  flush_evictions_ = 0;
+  flush_hold_until_ = cycle + kStopWindow;
+  maybe_start_flush(cycle);
   return true;
 }
 
-void RefModel::commit(uint64_t cycle) {
-  if (!draining_ || !flushed_) {
-    fail(cycle, "mode committed before the slice reported flushed");
+void RefModel::flush_done(uint64_t cycle) {
+  if (phase_ != ModePhase::FlushSent) {
+    fail(cycle, "FlushDone reached the slice without a Flush");
     return;
   }
+  phase_ = ModePhase::Flushed;
+}
+
+// A commit applies the pending mode only while the slice is flushed and is ignored otherwise
+bool RefModel::commit(uint64_t cycle) {
+  (void)cycle;
+  if (phase_ != ModePhase::Flushed) return false;
+  int pace = mode_.pace;
   mode_ = next_mode_;
-  draining_ = false;
-  flushed_ = false;
+  mode_.pace = pace;
+  next_mode_ = mode_;
+  phase_ = ModePhase::Running;
+  return true;
+}
+
+// Registers take their reset values and the directory is lost
+void RefModel::reset() {
+  mode_ = Mode{};
+  next_mode_ = mode_;
+  phase_ = ModePhase::Running;
+  flush_entries_.clear();
+  flush_last_set_ = 0;
+  receiving_ = false;
+  for (auto& set : sets_) set.clear();
+  txns_.clear();
+  pending_.clear();
+  for (auto& pool : expected_) pool.clear();
+  llc_block_seq_.clear();
+  last_gen_.fill(0);
+  retired_bindings_.clear();
+  binding_targets_.clear();
+  counters_.fill(0);
+  log_ = ErrorLog{};
+  irq_status_ = 0;
+  recently_retired_.clear();
 }
 
 }  // namespace bzd

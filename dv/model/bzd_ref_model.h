@@ -25,6 +25,9 @@ constexpr int kSnoopCredits = 8;
 constexpr int kResponseCredits = 8;
 constexpr int kResetWalkCycles = 256;
 
+// Cycles after a MODE write is seen during which request in may still accept the head of a new message
+constexpr uint64_t kStopWindow = 2;
+
 // Cycles after its last acknowledgement during which a transaction may still hold its locks in the slice
 constexpr uint64_t kRetireWindow = 16;
 
@@ -313,9 +316,18 @@ class RefModel {
   // Mode change with its drain, flush walk, Flush and commit
   bool mode_write(uint64_t cycle, const Mode& next, bool walk_running);
   void set_pace(int pace) { mode_.pace = pace; }
-  void commit(uint64_t cycle);
-  bool draining() const { return draining_; }
-  bool flushed() const { return flushed_; }
+  void flush_done(uint64_t cycle);
+  void request_receiving(bool busy) { receiving_ = busy; }
+  void tick(uint64_t cycle) { maybe_start_flush(cycle); }
+  bool commit(uint64_t cycle);
+  void reset();
+  bool draining() const { return phase_ != ModePhase::Running && phase_ != ModePhase::Flushed; }
+  bool flushed() const { return phase_ == ModePhase::Flushed; }
+  bool flush_sent() const { return phase_ == ModePhase::FlushSent || phase_ == ModePhase::Flushed; }
+  bool request_in_open() const { return phase_ == ModePhase::Running; }
+  const Mode& pending_mode() const { return next_mode_; }
+  uint64_t flush_evictions() const { return flush_evictions_; }
+  uint64_t flush_started() const { return flush_started_; }
 
   // Registers that software reads
   uint32_t counter(int index) const { return counters_[index]; }
@@ -431,12 +443,27 @@ class RefModel {
   bool place_victim(uint64_t cycle, const Decision& d, std::vector<Entry>& set, const std::set<uint64_t>& touched);
   void evict_entry(uint64_t cycle, const Entry& victim);
 
+  void maybe_start_flush(uint64_t cycle);
+
+  enum class ModePhase { Running, Draining, Flushing, FlushSent, Flushed };
+
   int home_id_;
   Mode mode_;
   Mode next_mode_;
-  bool draining_ = false;
-  bool flushed_ = false;
-  bool flush_expected_ = false;
+  ModePhase phase_ = ModePhase::Running;
+  struct FlushEntry {
+    bool region = false;
+    Addr addr = 0;
+    int owner = -1;
+    int set = 0;
+    bool walked = false;
+  };
+  std::vector<FlushEntry> flush_entries_;
+  int flush_last_set_ = 0;
+  uint64_t flush_evictions_ = 0;
+  uint64_t flush_started_ = 0;
+  bool receiving_ = false;
+  uint64_t flush_hold_until_ = 0;
   FailureHandler failure_;
   MatchHandler match_;
 

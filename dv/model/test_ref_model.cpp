@@ -774,6 +774,198 @@ void generation_screening() {
   finish("generation screening", bench);
 }
 
+// Mode sequence
+
+// Send one flush snoop as the slice would, with a tracker of its own
+Message send_flush_snoop(Bench& bench, const Expected& exp, int tracker, uint64_t at) {
+  Message msg = exp.msg;
+  msg.tracker = tracker;
+  msg.gen = bench.gens[tracker];
+  bench.model.snoop_out(at, msg);
+  return msg;
+}
+
+Decision flush_step(int set, bool region, Addr victim, int owner) {
+  Decision d;
+  d.set = set;
+  d.evict = true;
+  d.victim_region = region;
+  d.victim_addr = victim;
+  d.victim_owner = owner;
+  return d;
+}
+
+void mode_sequence() {
+  Bench bench;
+  Addr region_block = bench.addr(5, 0x120, 3);
+  Addr shared = bench.addr(9, 0x130, 1);
+  Addr owned = bench.addr(2, 0x140, 6);
+  own(bench, 1, bench.addr(5, 0x120, 0), 1);
+  own(bench, 1, region_block, 2);
+  share(bench, 2, shared, 1);
+  share(bench, 3, shared, 1);
+  own(bench, 4, owned, 1);
+  share(bench, 5, owned, 1);
+  bench.serve(OP_GETM, 5, owned, 2, HIT_BLOCK);
+  check(state(bench, owned) == "EM{5}", "block entry EM{5}, got " + state(bench, owned));
+
+  // A request accepted before the MODE write holds the drain until it retires
+  Addr late = bench.addr(40, 0x150, 0);
+  Message msg = bench.request(OP_GETS, 7, late, 3);
+  bench.model.request(bench.cycle++, msg);
+  Mode next;
+  next.rlog = 4;
+  next.hash = true;
+  check(bench.model.mode_write(bench.cycle++, next, false), "MODE write while running is accepted");
+  check(bench.model.draining() && !bench.model.flushed(), "the drain runs");
+  check(bench.model.pending_mode().rlog == 4 && bench.model.mode().rlog == 3, "the old mode applies until commit");
+  bench.model.tick(bench.cycle += 10);
+  check(bench.count(Port::Snoop) == 0, "no flush eviction while a request is undecided");
+  bench.model.decide(bench.cycle++, bench.decision(msg, HIT_NONE));
+  bench.send_all();
+  bench.model.tick(bench.cycle += 10);
+  check(bench.count(Port::Snoop) == 0, "no flush eviction while a tracker is active");
+  bench.ack(OP_COMPACK, 7, late);
+  bench.model.tick(bench.cycle += 10);
+
+  // Refused and ignored while the walk runs
+  check(!bench.model.mode_write(bench.cycle++, Mode{}, false), "MODE write during the sequence is refused");
+  check(bench.model.counter(CNT_REFUSED) == 1, "refused write counted");
+  check(bench.model.error_log().type == LOG_REFUSED && bench.model.error_log().source == 0 &&
+            bench.model.error_log().addr == 0,
+        "refused write logged as type 13 with source 0 and address 0");
+  check(!bench.model.commit(bench.cycle++), "a commit during the walk is ignored");
+
+  // Every entry is evicted: Inv per sharer, one BackInv for EM, one BackInv per present region block
+  auto snoops = bench.model.expectations(Port::Snoop);
+  check(snoops.size() == 6, "six flush snoops, got " + std::to_string(snoops.size()));
+  check(bench.model.counter(CNT_DIRINV) == 6, "flush snoops count as directory-induced");
+  check(bench.model.record(shared).state == DirState::I && bench.model.record(region_block).state == DirState::I,
+        "flushed entries leave the directory");
+  bool flush_waits = false;
+  for (const auto& exp : bench.model.expectations(Port::Llc)) flush_waits |= exp.cmd.op == LLC_FLUSH;
+  check(flush_waits, "the Flush is expected once the walk has started");
+
+  // Trace of the walk in set order, then one step out of order
+  bench.model.decide(bench.cycle++, flush_step(2, false, owned, 5));
+  bench.model.decide(bench.cycle++, flush_step(5, true, bench.addr(5, 0x120, 0), 1));
+  bench.model.decide(bench.cycle++, flush_step(9, false, shared, 0));
+  check(bench.failures.empty(), "walk steps in set order are accepted");
+  bench.model.decide(bench.cycle++, flush_step(3, false, bench.addr(3, 0x1, 0), 0));
+  check(bench.failures.size() == 2, "a step behind the walk and an unknown entry are caught");
+  bench.failures.clear();
+
+  // Snoops in reverse order, region BackInvs a PACE interval apart, each victim with its own tracker
+  std::map<uint64_t, int> trackers;
+  std::vector<Message> sent;
+  uint64_t at = bench.cycle;
+  for (auto it = snoops.rbegin(); it != snoops.rend(); ++it) {
+    if (!trackers.count(it->txn_id)) trackers[it->txn_id] = 10 + static_cast<int>(trackers.size());
+    sent.push_back(send_flush_snoop(bench, *it, trackers[it->txn_id], at));
+    at += 8;
+  }
+  bench.cycle = at;
+  check(bench.failures.empty(), "flush snoops in reverse order are accepted");
+
+  // A dirty owner writes back, and the Flush may not leave before the last acknowledgement
+  BlockData dirty{};
+  dirty[3] = 0xf1;
+  for (const auto& snoop : sent) {
+    if (snoop.opcode != OP_BACKINV || snoop.dst != 1 || snoop.mask != block_bit(region_block)) continue;
+    Message wb = bench.ack_raw(OP_WBDATA, 1, snoop.tracker, snoop.gen, region_block);
+    (void)wb;
+  }
+  LlcCommand flush;
+  flush.op = LLC_FLUSH;
+  bench.model.llc_request(bench.cycle++, flush);
+  check(bench.failures.size() == 1 && bench.failures[0].find("Flush") != std::string::npos,
+        "a Flush ahead of the flush evictions is caught");
+  bench.failures.clear();
+  check(bench.model.flush_sent(), "the early Flush was matched");
+  std::printf("%-44s %s\n", "mode sequence, early Flush", bench.failures.empty() ? "ok" : "errors");
+}
+
+void mode_sequence_complete() {
+  Bench bench;
+  Addr region_block = bench.addr(5, 0x120, 3);
+  Addr shared = bench.addr(9, 0x130, 1);
+  own(bench, 1, region_block, 1);
+  share(bench, 2, shared, 1);
+  share(bench, 3, shared, 1);
+  Mode next;
+  next.rlog = 0;
+  next.lazy = false;
+  check(bench.model.mode_write(bench.cycle++, next, false), "MODE write accepted");
+  bench.model.tick(bench.cycle += 4);
+  auto snoops = bench.model.expectations(Port::Snoop);
+  check(snoops.size() == 3, "three flush snoops, got " + std::to_string(snoops.size()));
+
+  // Acknowledge every snoop, with the region block written back
+  std::map<uint64_t, int> trackers;
+  for (const auto& exp : snoops) {
+    if (!trackers.count(exp.txn_id)) trackers[exp.txn_id] = 20 + static_cast<int>(trackers.size());
+    Message msg = send_flush_snoop(bench, exp, trackers[exp.txn_id], bench.cycle += 8);
+    if (msg.opcode == OP_BACKINV) {
+      Message wb;
+      wb.opcode = OP_WBDATA;
+      wb.src = msg.dst;
+      wb.tracker = msg.tracker;
+      wb.gen = msg.gen;
+      wb.addr = region_block;
+      wb.has_data = true;
+      wb.data[0] = 0xabc;
+      bench.model.response(bench.cycle++, wb);
+    }
+    bench.ack_raw(OP_INVACK, msg.dst, msg.tracker, msg.gen, msg.addr, msg.mask);
+  }
+
+  // The Write, then the Flush with a nonzero field, then FlushDone
+  for (const auto& exp : bench.model.expectations(Port::Llc)) {
+    if (exp.cmd.op == LLC_WRITE) bench.model.llc_request(bench.cycle++, exp.cmd);
+  }
+  check(bench.failures.empty(), "flush evictions complete without errors");
+  check(!bench.model.flush_sent(), "no Flush before its command");
+  LlcCommand flush;
+  flush.op = LLC_FLUSH;
+  flush.addr = 0x40;
+  bench.model.llc_request(bench.cycle++, flush);
+  check(bench.failures.size() == 1, "a Flush with a nonzero address is caught");
+  bench.failures.clear();
+  check(!bench.model.flushed(), "not flushed before FlushDone");
+  check(!bench.model.commit(bench.cycle++), "a commit before FlushDone is ignored");
+  bench.model.flush_done(bench.cycle++);
+  check(bench.model.flushed(), "flushed after FlushDone");
+
+  // Request in stays stopped until the commit
+  Message early = bench.request(OP_GETS, 9, bench.addr(3, 0x1, 0), 1);
+  bench.model.request(bench.cycle++, early);
+  check(bench.failures.size() == 1, "a request accepted while flushed is caught");
+  bench.failures.clear();
+  bench.model.decide(bench.cycle++, bench.decision(early, HIT_NONE));
+  bench.send_all();
+  bench.ack(OP_COMPACK, 9, early.addr);
+  check(bench.model.commit(bench.cycle++), "the commit while flushed applies the mode");
+  check(bench.model.mode().rlog == 0 && !bench.model.mode().lazy, "the new mode is applied");
+  check(bench.model.counter(CNT_DIRINV) == 3, "three directory-induced invalidations");
+
+  // A request that the new mapping sends elsewhere gets Error (wrong home)
+  Addr moved = region_block;
+  if (map_address(moved, 0, false).home == kHome) moved = region_block + 1;
+  check(map_address(moved, 0, false).home != kHome, "setup: a block of the old home maps elsewhere now");
+  bench.model.request(bench.cycle++, bench.request(OP_GETS, 6, moved, 4));
+  auto errors = bench.model.expectations(Port::Response);
+  check(errors.size() == 1 && errors[0].msg.opcode == OP_ERROR && errors[0].msg.err_code == ERRC_HOME,
+        "a misrouted request after the commit is answered with Error 3");
+  check(bench.model.error_log().type == LOG_HOME || bench.model.error_log().overflow, "the misroute is logged");
+  bench.send_all();
+  bench.model.reset();
+  check(bench.model.mode().rlog == 3 && bench.model.mode().lazy && !bench.model.mode().hash,
+        "reset returns to the reset mode");
+  check(!bench.model.draining() && !bench.model.flushed() && bench.model.request_in_open(), "no sequence after reset");
+  check(bench.model.counter(CNT_DIRINV) == 0 && !bench.model.error_log().valid, "registers reset");
+  finish("mode sequence, complete", bench);
+}
+
 }  // namespace
 
 int main() {
@@ -798,6 +990,8 @@ int main() {
   negative_cases();
   ingress_cases();
   generation_screening();
+  mode_sequence();
+  mode_sequence_complete();
   std::printf("%d checks, %d failed\n", g_checks, g_errors);
   std::printf("TEST %s\n", g_errors ? "FAILED" : "PASSED");
   return g_errors ? 1 : 0;
