@@ -242,10 +242,41 @@ request, or whose last transaction
 retired within 16 cycles
 ======================================= ==============================================
 
+Mode sequence
+^^^^^^^^^^^^^
+
+The model follows the mode sequence of the specification. It accepts a MODE
+write only while the slice runs normally with a legal region size, and counts
+and logs every other write as refused (type 13, source 0, address 0). From an
+accepted write on, MODE reads the pending mode and the model keeps deciding
+under the applied one. The drain ends when every accepted request is decided
+and every transaction has retired. At that moment the model evicts every entry
+of every set, exactly as it evicts a victim, and expects the Flush. It
+therefore accepts the messages of the flush walk in any order, as the
+specification allows, and holds each region victim to its PACE interval. When
+the trace reports a flush step, the step must name an entry that the model
+still expects the walk to evict, in a set no lower than the previous step, and
+must not fold.
+
+The Flush must carry zero in every field except its opcode, and it must come
+after the last acknowledgement of the flush and after every Write. The model
+reports flushed only once FlushDone has reached the slice, and from then on a
+commit applies the pending mode. A commit at any other time changes nothing. A
+request that request in accepts after the drain has ended and before the
+commit is an error. Requests accepted after the commit are checked against
+the new mapping.
+
+Request in may still accept the head of a new message in the first two cycles
+after the MODE write, because the specification gives no cycle for the stop.
+A message whose head was accepted earlier is received to its tail, and the
+model does not start the flush while such a message is open.
+
 ``dv/model/test_ref_model.cpp`` runs the rows of the Requests table, the
-ingress and acknowledgement screening, evictions, folds and pacing against
-outcomes typed from the specification. It also plays a slice that errs and
-checks that each check of the model fires.
+ingress and acknowledgement screening, evictions, folds, pacing and the mode
+sequence against outcomes typed from the specification. It also plays a slice
+that errs and checks that each check of the model fires (a flush step behind
+the walk, a Flush ahead of the flush evictions or with a nonzero field, and a
+request accepted while flushed among them).
 
 Top-level harness
 -----------------
@@ -276,9 +307,41 @@ APB driver                  one access at a time, register offsets from
 Scoreboard                  the reference model, fed with every accepted request
                             and acknowledgement, every decision and every
                             outbound message
+Other homes                 a stand-in for the home that a mode change moves a
+                            block to, described below
 Watchdog                    fails a run in which nothing is decided, sent or
                             accepted for 20,000 cycles while work is outstanding
 =========================== ======================================================
+
+The harness is a single slice, so a request that a new mapping sends to another
+home leaves its view. The cache model treats that home as a stand-in that
+serves the re-sent request from memory at once. A load checks memory against
+the last store, a store writes memory and becomes the last store, and the
+cache keeps no copy. A Put answered with Error (wrong home) is dropped, and
+the test fails if its writeback buffer still holds dirty data that the flush
+did not take. Since the flush has written every dirty block back before the
+commit, memory holds the last store of every such block. Traffic after a
+commit is drawn from the new mapping.
+
+Hostile messages make up 1% of the operations of the random tests. Each
+hostile operation is one of the following, chosen with equal chance.
+
+* An acknowledgement from a core that the snoop's tracker never targeted.
+* A PutM from a core that does not own the block.
+* An Upgrade from a former sharer that an Inv invalidated, or from a core that
+  does not hold the block.
+* A request with a reserved opcode, or a message of another class on request
+  in, answered with Error 1 or 2.
+* A request from a requester id above 127, which is dropped.
+* A request for a block of another home, answered with Error 3. Its address
+  maps to another home in every mode of the run.
+* A reserved opcode, a message of another class, or a source above 127 on
+  response in, which is dropped.
+
+Besides, each snoop acknowledgement is sent twice with a chance of 2% and each
+CompAck with a chance of 1%, the copy 1 to 1,000 cycles later. Many copies
+arrive after their tracker has been reused, while no tracker can be allocated
+256 times in 1,000 cycles, so a copy never meets its own generation again.
 
 You run one test or group by hand from a build of ``top_random``, for example
 ``build/test/top_random/verilator/obj/sim +test=same_set +seed=3 +verbose``.
@@ -304,7 +367,16 @@ The harness fails a run on any of the following.
 * A flit sent without a credit, an output active in reset, ``req_in_ready``
   during the reset walk, or ``llc_rsp_ready`` low.
 * At the end of a run, any counter, the error log, ERR_COUNT, IRQ_STATUS or
-  ``irq`` different from the model.
+  ``irq`` different from the model. The first error's type, source and
+  address are compared only when one error was logged, because events of one
+  cycle can be logged in either order.
+* A MODE write answered differently from the model, MODE not reading the
+  pending mode after an accepted write, STATUS without the drain bit during
+  the sequence, STATUS flushed before FlushDone reached the slice, a commit
+  that is not applied while flushed or that changes anything at another time.
+* A head accepted on request in more than one cycle after the cycle in which
+  the harness saw an accepted MODE write, until the commit.
+* A Flush before every Write has its WriteDone.
 
 Test plan
 ---------
@@ -322,12 +394,11 @@ model_ref        1          Requests table, screening, evictions, folds,     pas
                             pacing, checks that must fire (plain and with
                             the sanitizers)
 top_random       1 2 3 4    4,000 loads, stores and evictions over ten sets  passes
-                            of twelve regions, 1% hostile messages
-                            (duplicate and stray acks, PutM from a
-                            non-owner, Upgrade from a former sharer), LLC
-                            backpressure, late credits, skewed latency,
-                            counters and error log against the model (R5,
-                            R6, R15)
+                            of twelve regions, 1% hostile messages (the
+                            list under Top-level harness) and delayed
+                            duplicate acks, LLC backpressure, late credits,
+                            skewed latency, every counter and the error
+                            log against the model (R5, R6, R15)
 top_quiet        1 2        the same traffic without hostile messages and    passes
                             backpressure
 top_directed     1          same-set gaps of 1 to 4 for extension then Put,  passes
@@ -342,8 +413,32 @@ top_perf         1          lookup and first-flit latency on free ports and  pas
 top_throughput   1          throughput sweep at occupancy 37, 64 and 128     known issue
                             with per-port use (R8, R9), power-of-two stride
                             and one-bank streams (R10)
-top_modes        1          random traffic after a mode change to lazy       known issue
-                            merge off, plain sparse, and 16-block hashed
+top_modes        1 2        register sequence: MODE write in the first       known issue
+                            cycle after reset (R14), reset values, region
+                            sizes above 16 and writes during the drain and
+                            while flushed refused, commits outside flushed
+                            ignored; reset during the drain and while
+                            flushed; a flush that ends with a full dirty
+                            16-block region at PACE 40 still writing back
+                            (R13); five mode changes under random traffic
+                            with 1% hostile messages, requests held at
+                            request in across each switch and re-sent to the
+                            stand-in home (R11)
+top_errors       1          error log one event at a time (reserved opcode,  passes
+                            wrong class, misrouted, out-of-range requester,
+                            unexpected ack, stale Put and Upgrade, response
+                            in drops, refused MODE write) with type, source,
+                            address, ERR_COUNT and overflow; W1C clear of
+                            the log and of IRQ_STATUS; IRQ_EN per class;
+                            counter clear by write; unmapped offsets
+top_suite_r1     1 2        ``random`` and the ``directed`` cases in plain   known issue
+                            sparse mode (MODE 0x20), set through the mode
+                            sequence after reset
+top_suite_r2     1 2        the same with 2-block regions (0x21)             known issue
+top_suite_r4     1 2        the same with 4-block regions (0x22)             known issue
+top_suite_r16    1 2        the same with 16-block regions (0x24)            known issue
+top_suite_hash   1 2        the same with hashed mapping (0x33)              known issue
+top_suite_nolazy 1 2        the same with lazy merge off (0x03)              known issue
 top_races        1 2        GetS 1 to 4 cycles behind its region's           passes
                             eviction; PutM crossing the BackInv of a block
                             or region victim; PutE and PutM crossing
@@ -370,16 +465,28 @@ top_throughput           0.954 requests per cycle at occupancy 64 (passes) but
                          0.468 at occupancy 128 against 0.475, because a freed
                          tracker waits about five cycles for a parked lookup
                          to re-issue
-top_modes                a MODE write on an idle slice starts no drain, since
-                         the drain is not built, so STATUS never shows
-                         flushed
+top_modes                a MODE write is not applied, so MODE keeps reading
+                         the reset mode and STATUS never shows the drain
 top_races16              the 16-block region victims need the same mode
                          change and stop there
+top_suite_*              each suite sets its mode first and stops there
 ======================== ======================================================
 
 The top-level tests do not yet cover malformed flits, ECC injection and
-recovery (R7), resets in mid-traffic (R12, R14) or mode changes under traffic
-(R11, R13). ``top_modes`` changes the mode only on an idle slice.
+recovery (R7) or resets in mid-traffic (R12). ``top_modes`` resets the slice
+only while a drain runs on an idle slice and while it is flushed.
+
+Some checks cannot run in some modes or are not reached at all, as follows.
+
+* In plain sparse mode and with lazy merge off, the directed case "fold then
+  lookup" is skipped and prints ``SKIP``, and ``random`` does not require the
+  cover points that the mode cannot reach (demotion and region eviction need
+  regions, fold needs regions and lazy merge).
+* The stale Get from the recorded owner (type 9) and malformed messages
+  (type 4) are not injected, because the cache models never send them.
+* The corrected and uncorrectable interrupt classes and their log types are
+  not exercised, since the top level has no ECC injection yet.
+* ERR_COUNT saturation is not reached, which would take 2^32 events.
 
 The following cases are planned for the features that are not built yet.
 

@@ -966,6 +966,48 @@ void mode_sequence_complete() {
   finish("mode sequence, complete", bench);
 }
 
+// Address map, against values worked out by hand from the Address map section
+
+void address_map() {
+  struct Case {
+    Addr addr;
+    int rlog;
+    int home;
+    int set;
+    int rbi;
+  };
+  const Case hashed[] = {
+      {0x2abcdef1234, 0, 0x53, 0x1bf, 0x0}, {0x2abcdef1234, 2, 0x14, 0x36f, 0x0}, {0x2abcdef1234, 4, 0x25, 0x2db, 0x4},
+      {0x3ffffffffff, 0, 0x0f, 0x3e0, 0x0}, {0x3ffffffffff, 2, 0x03, 0x3f8, 0x3}, {0x3ffffffffff, 4, 0x00, 0x3fe, 0xf},
+      {0x12345678, 0, 0x70, 0x1b4, 0x0},    {0x12345678, 2, 0x5c, 0x06d, 0x0},    {0x12345678, 4, 0x77, 0x21b, 0x8},
+  };
+  const Case plain[] = {
+      {0x2abcdef1234, 0, 0x34, 0x224, 0x0}, {0x2abcdef1234, 4, 0x23, 0x1e2, 0x4}, {0x12345678, 2, 0x1e, 0x22b, 0x0}};
+  int errors_before = g_errors;
+  for (bool hash : {true, false}) {
+    for (const Case& test : hash ? std::vector<Case>(std::begin(hashed), std::end(hashed))
+                                 : std::vector<Case>(std::begin(plain), std::end(plain))) {
+      AddressMap map = map_address(test.addr, test.rlog, hash);
+      check(map.home == test.home && map.set == test.set && map.rbi == test.rbi,
+            "address " + std::to_string(test.addr) + " region log " + std::to_string(test.rlog) +
+                " maps to home " + std::to_string(map.home) + " set " + std::to_string(map.set));
+      check(make_address(map.upper, map.set, map.home, map.rbi, test.rlog, hash) == test.addr,
+            "the address is rebuilt from its upper field, set, home and block index");
+    }
+  }
+
+  // Every block of a region shares home and set in both mappings
+  for (int rlog = 0; rlog <= 4; ++rlog) {
+    Addr base = region_base(0x2abcdef1234, rlog);
+    AddressMap first = map_address(base, rlog, true);
+    for (Addr block = base; block < base + (Addr{1} << rlog); ++block) {
+      AddressMap map = map_address(block, rlog, true);
+      check(map.home == first.home && map.set == first.set, "a region stays in one home and set");
+    }
+  }
+  std::printf("%-44s %s\n", "address map, plain and hashed", g_errors == errors_before ? "ok" : "errors");
+}
+
 }  // namespace
 
 int main() {
@@ -992,6 +1034,7 @@ int main() {
   generation_screening();
   mode_sequence();
   mode_sequence_complete();
+  address_map();
   std::printf("%d checks, %d failed\n", g_checks, g_errors);
   std::printf("TEST %s\n", g_errors ? "FAILED" : "PASSED");
   return g_errors ? 1 : 0;
