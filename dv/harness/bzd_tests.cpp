@@ -161,6 +161,18 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
   std::printf("  registers against the model\n");
   env.check_registers();
 
+  // Clear the log and the interrupt status, which must leave irq low
+  env.write_reg(BZD_ERR_INFO_OFFSET, BZD_ERR_INFO_CLEAR);
+  env.write_reg(BZD_IRQ_STATUS_OFFSET, BZD_IRQ_ALL_MASK);
+  uint32_t info = env.read_reg(BZD_ERR_INFO_OFFSET);
+  uint32_t count = env.read_reg(BZD_ERR_COUNT_OFFSET);
+  uint32_t status = env.read_reg(BZD_IRQ_STATUS_OFFSET);
+  std::printf("  after the W1C clears: ERR_INFO 0x%x, ERR_COUNT %u, IRQ_STATUS 0x%x, irq %d\n", info, count, status,
+              env.irq());
+  if (info || count || status || env.irq()) env.fail("the error log or the interrupt did not clear");
+  env.model.clear_error_log();
+  env.model.clear_irq_status(BZD_IRQ_ALL_MASK);
+
   if (plan.require_covers) {
     for (int cover : {COV_DEMOTION, COV_FOLD, COV_REGION_EVICT, COV_COMPACK_FIRST, COV_STALE_PUT}) {
       if (!cover_possible(cover, env.model.mode())) {
