@@ -324,7 +324,7 @@ commit, memory holds the last store of every such block. Traffic after a
 commit is drawn from the new mapping.
 
 Hostile messages make up 1% of the operations of the random tests. Each
-hostile operation is one of the following, chosen with equal chance.
+hostile operation is one of the following.
 
 * An acknowledgement from a core that the snoop's tracker never targeted.
 * A PutM from a core that does not own the block.
@@ -338,10 +338,11 @@ hostile operation is one of the following, chosen with equal chance.
 * A reserved opcode, a message of another class, or a source above 127 on
   response in, which is dropped.
 
-Besides, each snoop acknowledgement is sent twice with a chance of 2% and each
-CompAck with a chance of 1%, the copy 1 to 1,000 cycles later. Many copies
-arrive after their tracker has been reused, while no tracker can be allocated
-256 times in 1,000 cycles, so a copy never meets its own generation again.
+In addition, each snoop acknowledgement is sent twice with a chance of 2% and
+each CompAck with a chance of 1%, the copy 1 to 1,000 cycles later. Many
+copies arrive after their tracker has been reused. Every use of a tracker
+lasts at least a round trip through the mesh, so no tracker is allocated 256
+times in 1,000 cycles and a copy never meets its own generation again.
 
 You run one test or group by hand from a build of ``top_random``, for example
 ``build/test/top_random/verilator/obj/sim +test=same_set +seed=3 +verbose``.
