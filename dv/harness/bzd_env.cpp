@@ -17,9 +17,18 @@ bool start_mode_set = false;
 Mode start_mode;
 
 const char* hostile_name(int kind) {
-  static const char* names[kNumHostileKinds] = {
-      "reserved opcode",          "wrong class",           "requester out of range", "misrouted address",
-      "reserved opcode on response in", "wrong class on response in", "source out of range on response in"};
+  static const char* names[kNumHostileKinds] = {"reserved opcode",
+                                                 "wrong class",
+                                                 "requester out of range",
+                                                 "misrouted address",
+                                                 "reserved opcode on response in",
+                                                 "wrong class on response in",
+                                                 "source out of range on response in",
+                                                 "ack from a core never snooped",
+                                                 "PutM from a non-owner",
+                                                 "Upgrade from a non-sharer",
+                                                 "duplicate ack",
+                                                 "duplicate ack after tracker reuse"};
   return names[kind];
 }
 
@@ -474,7 +483,10 @@ void Env::finish_cycle() {
   // Delayed hostile acknowledgements
   for (auto it = delayed_.begin(); it != delayed_.end();) {
     if (it->first <= cycle_) {
-      mesh.send(Channel::ResponseIn, it->second);
+      const Message& copy = it->second;
+      ++stats.hostile[HOSTILE_DUPLICATE];
+      if (model.last_generation(copy.tracker) != copy.gen) ++stats.hostile[HOSTILE_DUPLICATE_REUSED];
+      mesh.send(Channel::ResponseIn, copy);
       it = delayed_.erase(it);
     } else {
       ++it;
@@ -822,6 +834,7 @@ void Env::inject_stray_ack() {
     ack.mask = ack.opcode == OP_INVACK ? snoop.mask : 0;
     ack.data_sent = true;
     mesh.send(Channel::ResponseIn, ack);
+    ++stats.hostile[HOSTILE_STRAY_ACK];
     return;
   }
 }

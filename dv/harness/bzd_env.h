@@ -236,7 +236,7 @@ struct Stats {
   uint64_t flits[5] = {};
   uint64_t max_completion = 0;
   uint64_t rerouted = 0;
-  uint64_t hostile[8] = {};
+  uint64_t hostile[16] = {};
 };
 
 // Hostile messages that ingress rejects
@@ -248,6 +248,11 @@ enum HostileKind : int {
   HOSTILE_RSP_RESERVED,
   HOSTILE_RSP_CLASS,
   HOSTILE_RSP_RANGE,
+  HOSTILE_STRAY_ACK,
+  HOSTILE_PUTM,
+  HOSTILE_UPGRADE,
+  HOSTILE_DUPLICATE,
+  HOSTILE_DUPLICATE_REUSED,
   kNumHostileKinds,
 };
 const char* hostile_name(int kind);

@@ -568,13 +568,17 @@ bool hostile_operation(Env& env, int core, Addr addr, const std::vector<Mode>& m
       BlockRecord rec = env.model.record(addr);
       bool owner = (rec.state == DirState::EM || rec.state == DirState::R) && rec.owner == core;
       if (owner || cache.state(addr) == LineState::E || cache.state(addr) == LineState::M) return false;
-      return cache.hostile_put(addr, OP_PUTM);
+      if (!cache.hostile_put(addr, OP_PUTM)) return false;
+      ++env.stats.hostile[HOSTILE_PUTM];
+      return true;
     }
     case 2: {
       Addr former = addr;
       if (!cache.former_sharer_line(former) && cache.holds(addr)) return false;
       if (env.model.record(former).sharers[core]) return false;
-      return cache.hostile_upgrade(former);
+      if (!cache.hostile_upgrade(former)) return false;
+      ++env.stats.hostile[HOSTILE_UPGRADE];
+      return true;
     }
     case 3: return env.inject_hostile_request(HOSTILE_RESERVED, core, addr);
     case 4: return env.inject_hostile_request(HOSTILE_CLASS, core, addr);

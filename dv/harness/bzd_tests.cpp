@@ -181,6 +181,9 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
       }
       if (env.model.cover(cover) == 0) env.fail(std::string("cover point not reached: ") + cover_name(cover));
     }
+    if (plan.hostile && env.stats.hostile[HOSTILE_DUPLICATE_REUSED] == 0) {
+      env.fail("cover point not reached: duplicate ack after tracker reuse");
+    }
   }
   return finish(env, name);
 }
