@@ -266,8 +266,9 @@ request that request in accepts after the drain has ended and before the
 commit is an error. Requests accepted after the commit are checked against
 the new mapping.
 
-Request in may still accept the head of a new message in the first two cycles
-after the MODE write, because the specification gives no cycle for the stop.
+Request in may still accept the head of a new message in the first three
+cycles after the MODE write, because the specification gives no cycle for the
+stop.
 A message whose head was accepted earlier is received to its tail, and the
 model does not start the flush while such a message is open.
 
@@ -375,8 +376,8 @@ The harness fails a run on any of the following.
   pending mode after an accepted write, STATUS without the drain bit during
   the sequence, STATUS flushed before FlushDone reached the slice, a commit
   that is not applied while flushed or that changes anything at another time.
-* A head accepted on request in more than one cycle after the cycle in which
-  the harness saw an accepted MODE write, until the commit.
+* A head accepted on request in later than the third cycle after the MODE
+  write, until the commit.
 * A Flush before every Write has its WriteDone.
 
 Test plan

@@ -697,6 +697,7 @@ void Env::restart(int cycles) {
   llc.reset_bank();
   for (auto& cache : caches) cache->drop_all();
   delayed_.clear();
+  seen_snoops.clear();
   request_in_ = Inbound{};
   response_in_ = Inbound{};
   snoop_credit_times_.clear();

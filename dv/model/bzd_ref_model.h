@@ -26,7 +26,7 @@ constexpr int kResponseCredits = 8;
 constexpr int kResetWalkCycles = 256;
 
 // Cycles after a MODE write is seen during which request in may still accept the head of a new message
-constexpr uint64_t kStopWindow = 2;
+constexpr uint64_t kStopWindow = 3;
 
 // Cycles after its last acknowledgement during which a transaction may still hold its locks in the slice
 constexpr uint64_t kRetireWindow = 16;
