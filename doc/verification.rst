@@ -474,6 +474,13 @@ top_races16              the 16-block region victims need the same mode
 top_suite_*              each suite sets its mode first and stops there
 ======================== ======================================================
 
+A run of ``random`` and the directed group takes about 26 seconds per seed
+under either simulator in the reset mode, so the six suites at two seeds add
+about ten minutes of CPU time to ``make test``, and ``top_modes`` about four
+more. On 8 cores that is about two minutes of added time. These are estimates
+from the reset-mode runs, since the suites cannot pass before the mode
+sequence is built.
+
 The top-level tests do not yet cover malformed flits, ECC injection and
 recovery (R7) or resets in mid-traffic (R12). ``top_modes`` resets the slice
 only while a drain runs on an idle slice and while it is flushed.
