@@ -186,6 +186,9 @@ Env::Env(const Knobs& knobs_in, uint64_t seed, const std::string& name)
       name_(name),
       rng_(seed) {
   context_->randSeed(static_cast<int>(seed & 0x7fffffff));
+
+  // Take +verilator+rand+reset from the command line, which only the default context parsed
+  context_->randReset(Verilated::threadContextp()->randReset());
   top_.reset(new Vbzd_top(context_.get()));
   for (int core = 0; core < kCores; ++core) caches.emplace_back(new Cache(*this, core));
   model.on_failure([this](const std::string& text) { fail("model: " + text); });
