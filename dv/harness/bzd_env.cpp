@@ -278,12 +278,14 @@ void Env::drive_inputs() {
   top.llc_rsp_op = llc.response_valid() ? llc.response().first : 0;
   top.llc_rsp_addr = llc.response_valid() ? llc.response().second : 0;
 
+  drive_raw(top);
   apb.drive(top);
 }
 
 void Env::sample_outputs() {
   Vbzd_top& top = *top_;
   sample_ = Sample{};
+  if (pin_hook) pin_hook(top, in_reset_);
   if (in_reset_) {
     if (top.req_in_ready || top.rsp_in_ready || top.llc_rsp_ready || top.snp_out_valid || top.rsp_out_valid ||
         top.llc_req_valid || top.irq) {
@@ -293,6 +295,7 @@ void Env::sample_outputs() {
   }
   sample_.request_in = top.req_in_valid && top.req_in_ready;
   sample_.response_in = top.rsp_in_valid && top.rsp_in_ready;
+  sample_raw(top);
   sample_.snoop_out = top.snp_out_valid;
   sample_.snoop_flit = read_flit(top.snp_out_flit);
   if (top.snp_out_valid && !(top.snp_out_head && top.snp_out_tail)) fail("snoop flit without head and tail");
@@ -696,6 +699,122 @@ void Env::inject_stray_ack() {
 
 void Env::schedule_duplicate(const Message& ack, int delay) {
   delayed_.push_back({cycle_ + static_cast<uint64_t>(delay), ack});
+}
+
+// Reset with the link partners
+
+void Mesh::clear() {
+  events_ = decltype(events_)();
+  channel_time_.clear();
+  request_port.clear();
+  response_port.clear();
+}
+
+void LlcBank::reset() {
+  pending_ = decltype(pending_)();
+  block_time_.clear();
+  responses_.clear();
+  writes_outstanding_ = 0;
+  last_time_ = 0;
+}
+
+// Reset the slice, and with it the mesh, caches, LLC bank and reference model. With offer_partial, the rest of a
+// message that an inbound port had started is offered again after reset as flits that the slice must drop.
+void Env::reset_system(int cycles, bool offer_partial) {
+  raw_request.clear();
+  raw_response.clear();
+  auto keep_rest = [&](Inbound& port, std::deque<RawFlit>& raw) {
+    if (offer_partial && port.active && port.next > 0) {
+      for (size_t index = port.next; index < port.flits.size(); ++index) {
+        raw.push_back({false, index + 1 == port.flits.size(), port.flits[index]});
+      }
+    }
+    port = Inbound{};
+  };
+  keep_rest(request_in_, raw_request);
+  keep_rest(response_in_, raw_response);
+
+  // Caches drop their contents, so the last store of a block is what memory holds
+  mesh.clear();
+  llc.reset();
+  for (int core = 0; core < kCores; ++core) caches[static_cast<size_t>(core)].reset(new Cache(*this, core));
+  for (auto& [addr, data] : golden) data = llc.read(addr);
+
+  delayed_.clear();
+  seen_snoops.clear();
+  traces_.clear();
+  dirty_blocks_.clear();
+  accept_cycles_.clear();
+  looked_up_.clear();
+  snoop_credit_times_.clear();
+  response_credit_times_.clear();
+  llc_valid_prev_ = false;
+
+  // Restart the model in the reset mode
+  model = RefModel(knobs.home_id, Mode{});
+  model.on_failure([this](const std::string& text) { fail("model: " + text); });
+  model.on_match([this](const MatchInfo&) { note_progress(); });
+  reset(cycles);
+}
+
+int Env::inbound_progress(Channel channel, int* opcode) const {
+  const Inbound& port = channel == Channel::Request ? request_in_ : response_in_;
+  if (opcode) *opcode = port.active ? port.msg.opcode : OP_NONE;
+  return port.active ? static_cast<int>(port.next) : 0;
+}
+
+// Raw flits go ahead of the message on their port. With drive_in_reset, every input is offered during reset.
+void Env::drive_raw(Vbzd_top& top) {
+  bool live = !in_reset_ || drive_in_reset;
+  raw_request_driven_ = live && !raw_request.empty();
+  raw_response_driven_ = live && !raw_response.empty();
+  if (raw_request_driven_) {
+    top.req_in_valid = 1;
+    top.req_in_head = raw_request.front().head;
+    top.req_in_tail = raw_request.front().tail;
+    write_flit(top.req_in_flit, raw_request.front().flit);
+  }
+  if (raw_response_driven_) {
+    top.rsp_in_valid = 1;
+    top.rsp_in_head = raw_response.front().head;
+    top.rsp_in_tail = raw_response.front().tail;
+    write_flit(top.rsp_in_flit, raw_response.front().flit);
+  }
+  if (!in_reset_ || !drive_in_reset) return;
+  if (!raw_request_driven_) {
+    top.req_in_valid = 1;
+    top.req_in_head = 1;
+    top.req_in_tail = 1;
+  }
+  if (!raw_response_driven_) {
+    top.rsp_in_valid = 1;
+    top.rsp_in_head = 1;
+    top.rsp_in_tail = 1;
+  }
+  top.llc_rsp_valid = 1;
+  top.llc_rsp_op = LLCR_WRITE_DONE;
+  top.snp_out_credit = 1;
+  top.rsp_out_credit = 1;
+}
+
+// Count raw flits that were taken, and keep them from the message on the same port
+void Env::sample_raw(Vbzd_top& top) {
+  if (raw_request_driven_) {
+    if (top.req_in_ready) {
+      raw_request.pop_front();
+      ++raw_accepted[0];
+      note_progress();
+    }
+    sample_.request_in = false;
+  }
+  if (raw_response_driven_) {
+    if (top.rsp_in_ready) {
+      raw_response.pop_front();
+      ++raw_accepted[1];
+      note_progress();
+    }
+    sample_.response_in = false;
+  }
 }
 
 }  // namespace bzd

@@ -68,6 +68,9 @@ class Mesh {
   void deliver(uint64_t now);
   int latency(Channel channel, int src, int dst);
 
+  // Drop every message in flight, as a reset of the links does
+  void clear();
+
   std::deque<Message> request_port;
   std::deque<Message> response_port;
   uint64_t in_flight() const { return events_.size(); }
@@ -100,6 +103,9 @@ class LlcBank {
   void pop_response() { responses_.pop_front(); }
   size_t busy() const { return pending_.size() + responses_.size(); }
   void write_done() { --writes_outstanding_; }
+
+  // Drop commands and responses in flight and keep memory
+  void reset();
 
   static BlockData initial(Addr addr);
 
@@ -281,12 +287,31 @@ class Env {
   // DPI entry
   void trace(const Decision& decision);
 
+  // Reset of the slice together with the mesh links, caches, LLC bank and reference model
+  void reset_system(int cycles, bool offer_partial);
+  int inbound_progress(Channel channel, int* opcode = nullptr) const;
+  Vbzd_top& dut() { return *top_; }
+
+  // Flits offered ahead of any message and never passed to the model, and pins seen every cycle
+  struct RawFlit {
+    bool head = false;
+    bool tail = false;
+    Flit flit = 0;
+  };
+  std::deque<RawFlit> raw_request;
+  std::deque<RawFlit> raw_response;
+  uint64_t raw_accepted[2] = {};
+  bool drive_in_reset = false;
+  std::function<void(const Vbzd_top&, bool)> pin_hook;
+
  private:
   void drive_inputs();
   void sample_outputs();
   void process_edge();
   void check_credit_pins();
   void finish_cycle();
+  void drive_raw(Vbzd_top& top);
+  void sample_raw(Vbzd_top& top);
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vbzd_top> top_;
@@ -318,6 +343,8 @@ class Env {
   bool snoop_credit_pin_ = false;
   bool response_credit_pin_ = false;
   bool llc_ready_ = true;
+  bool raw_request_driven_ = false;
+  bool raw_response_driven_ = false;
 
   // First cycle the current LLC command was valid
   bool llc_valid_prev_ = false;
