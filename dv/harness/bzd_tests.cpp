@@ -13,6 +13,7 @@
 #include "bzd_env.h"
 #include "bzd_races.h"
 #include "bzd_regs.h"
+#include "bzd_reset_tests.h"
 #include "verilated.h"
 
 using namespace bzd;
@@ -646,6 +647,8 @@ std::vector<TestCase> tests() {
       {"throughput", throughput},
   };
   for (const auto& race : race_tests()) list.push_back({race.name, race.run});
+  for (const auto& test : reset_tests()) list.push_back({test.name, test.run});
+  for (const auto& test : compress_tests()) list.push_back({test.name, test.run});
   return list;
 }
 
