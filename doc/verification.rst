@@ -1,11 +1,14 @@
 Verification
 ============
 
-Every test is self-checking and runs twice, once under the simulator and once
-under Verilator, from the same testbench. The simulator runs four-state logic
-from unknown values, while Verilator runs two-state logic from random values,
-so a test sees both starting conditions. The simulator and its commands are
-described in ``tools/README.rst``.
+Every test is self-checking and runs under the simulator and under Verilator,
+from the same testbench. Under the simulator a SystemVerilog testbench runs
+twice for each seed, first in four states from unknown values and then in two
+states from a random start drawn from the seed, and both runs must pass.
+Verilator runs two-state logic from random values (``+verilator+rand+reset+2``).
+The C++ harnesses are built by both tools in two states and start from random
+values drawn from the seed. The simulator and its commands are described in
+``tools/README.rst``.
 
 Running the tests
 -----------------
@@ -361,6 +364,14 @@ top_storm        1          128 cores stream private regions into one set    pas
                             alternate stores in one region, acks within 200
                             cycles, worst acceptance to completion at most
                             4,000 cycles
+top_reset        1 2 3      three resets at random cycles of random traffic; known issue
+                            resets inside a PutM, a WbData and a FwdData;
+                            register reset values; a MODE write and headers
+                            without ``head`` in the first cycle after reset;
+                            credit counters after reset (R12, R14)
+top_compress     1          32,768 private blocks in whole regions at        known issue
+                            region size 8 and in block-only mode
+                            (requirement 3)
 ================ ========== ================================================ ===========
 
 ======================== ======================================================
@@ -375,11 +386,98 @@ top_modes                a MODE write on an idle slice starts no drain, since
                          flushed
 top_races16              the 16-block region victims need the same mode
                          change and stop there
+top_reset                ``irq`` stays high in the first cycle with ``rst_n``
+                         low when IRQ_STATUS had an enabled bit set before the
+                         reset
+top_compress             the block-only half needs the mode change, which
+                         stops at STATUS flushed
 ======================== ======================================================
 
 The top-level tests do not yet cover malformed flits, ECC injection and
-recovery (R7), resets in mid-traffic (R12, R14) or mode changes under traffic
-(R11, R13). ``top_modes`` changes the mode only on an idle slice.
+recovery (R7) or mode changes under traffic (R11, R13). ``top_modes`` changes
+the mode only on an idle slice.
+
+Reset tests
+-----------
+
+``top_reset`` resets the slice together with the mesh links, the cache models
+and the LLC bank, as the interface specification requires, and restarts the
+reference model. Messages in flight and the caches' contents are dropped, the
+LLC bank drops its queued commands and keeps its memory, and the last store of
+every block becomes what memory holds. During every reset cycle the harness
+offers a flit on request in and response in, a WriteDone on the LLC response
+port and a credit on both credit inputs, and it checks that every output named
+in the specification is low. The rest of a message that an inbound port had
+started before the reset is offered again from the first cycle after it, as
+flits without ``head``, and must be taken and dropped without a response, a
+count or a log entry.
+
+============= ==============================================================
+Case          What must happen
+============= ==============================================================
+traffic       Three resets, each for 1 to 8 cycles at a random cycle of
+              random traffic with hostile messages and backpressure and at
+              least four transactions in flight. In the first cycle after
+              each reset a MODE write is refused with PSLVERR, ID reads its
+              value, response in takes the flit it is offered and
+              ``llc_rsp_ready`` is high. Traffic resumes at once and the run
+              ends with the scoreboard, the four invariants and the
+              registers clean.
+putm          A reset after 1 to 4 of the 5 flits of a PutM. The data flits
+              left over are taken after the reset walk and dropped, no Write
+              or PutAck follows, and the next header is decoded.
+wbdata,       A reset after 1 to 4 of the 5 flits of a WbData or a FwdData.
+fwddata       Response in takes the leftover flits from the first cycle and
+              drops them, and a stray InvAck after them is rejected (type 6).
+registers     Registers changed and counters and log filled by traffic,
+              then a reset. Every register is read back to back from the
+              first cycle after reset and must show its reset value from
+              ``sw/include/bzd_regs.h`` (STATUS shows the reset walk), an
+              unmapped read returns 0 with PSLVERR, and after the walk STATUS
+              shows idle and ``irq`` is low. A second reset in traffic has a
+              MODE write, a GetS header and an InvAck header without
+              ``head``, and a stray InvAck in its first cycle. The headers
+              without ``head`` must be dropped.
+credits       Credits return 600 cycles after each flit. Twelve region
+              evictions and twelve PutE use up both counters and the slice is
+              reset while it waits, with the credit inputs high during the
+              reset. After it, the same bursts must send exactly 8 snoop and
+              8 response flits before the first credit returns, and all 12 of
+              each in the end.
+============= ==============================================================
+
+``+reset_case=NAME`` runs one case, for example
+``build/test/top_random/verilator/obj/sim +test=reset +reset_case=putm
++verilator+seed+2``.
+
+Compression test
+----------------
+
+``top_compress`` runs one trace twice, at region size 8 (the reset mode) and
+in block-only mode, which it selects with the mode sequence of the interface
+specification (MODE write, STATUS flushed, CONTROL commit). The trace covers
+32,768 blocks of this home, twice the entry count, in 4,096 regions of 8
+blocks. Each core owns 32 regions, drawn from the seed, and touches every block
+of them once with GetS or GetM, and no block is shared. At region size 8 the
+regions spread over all sets, four to a set. In block-only mode the same
+home-local block numbers are split into set and upper fields again, so both
+runs touch 32,768 distinct blocks of this home. The caches hold 512 lines
+each, so no block is evicted by its cache.
+
+Each run counts Inv and BackInv on snoop out and compares the count with
+CNT_DIRINV and with the reference model, then checks every register against
+the model. The test fails when the region-size-8 count is not zero, when the
+caches no longer hold all 32,768 blocks at region size 8, or when the
+block-only count is zero or that run cannot start.
+
+============================ =========== ====================================
+Run (seed 1, Verilator)      Required    Measured
+============================ =========== ====================================
+region size 8                0           0 (32,768 blocks cached, 33,156
+                                         cycles)
+block-only                   above 0     not run, the mode change stops at
+                                         STATUS flushed
+============================ =========== ====================================
 
 The following cases are planned for the features that are not built yet.
 
