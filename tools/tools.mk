@@ -3,11 +3,15 @@
 # Simulator
 SIM_NAME := poppy
 
-# $(call sim_sv_run,TOP,SOURCES AND FLAGS,SEED)
-sim_sv_run = poppy sim --top $(1) --seed $(3) $(2)
+# $(call sim_sv_run,TOP,SOURCES AND FLAGS,SEED) runs a testbench twice, first in four states from X and then in two
+# states from a random start drawn from the seed. The second run must print its own pass line.
+sim_sv_run = set -o pipefail; poppy sim --top $(1) --seed $(3) $(2) && echo 'Run from a random start state' && \
+  poppy sim --top $(1) --seed $(3) --two-state=random:$(3) --two-state-module $(1) $(2) 2>&1 | \
+  awk '{ print } /^TEST PASSED/ { passed = 1 } END { exit !passed }'
 
 # $(call sim_cpp_build,TOP,SOURCES AND FLAGS,OBJECT DIR)
 sim_cpp_build = poppy verilate --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique \
   -j $(BUILD_JOBS) --top-module $(1) --Mdir $(3) -o sim $(2)
 
 # Synthesis lint for latches, loops and undriven or multiply driven nets.
