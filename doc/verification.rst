@@ -388,7 +388,9 @@ top_races16              the 16-block region victims need the same mode
                          change and stop there
 top_reset                ``irq`` stays high in the first cycle with ``rst_n``
                          low when IRQ_STATUS had an enabled bit set before the
-                         reset
+                         reset, and with seed 2 the tracker checker's
+                         ``a_retire_finished`` assertion fails in the second
+                         cycle of a reset in traffic
 top_compress             the block-only half needs the mode change, which
                          stops at STATUS flushed
 ======================== ======================================================
@@ -449,6 +451,28 @@ credits       Credits return 600 cycles after each flit. Twelve region
 ``+reset_case=NAME`` runs one case, for example
 ``build/test/top_random/verilator/obj/sim +test=reset +reset_case=putm
 +verilator+seed+2``.
+
+The results below were measured under Verilator with seeds 1 to 3.
+
+============= ================================================================
+Case          Result
+============= ================================================================
+traffic       Nine resets with 58 to 63 transactions in flight, six of them
+              inside a WbData. Every first-cycle check passes, and the
+              scoreboard, invariants and registers are clean. Each reset
+              fails the output check, because ``irq`` is high in its first
+              cycle with ``rst_n`` low.
+putm,         Resets after 2 or 3 of the 5 flits. The leftover flits are
+wbdata,       taken and dropped, and every check passes.
+fwddata
+registers     All 21 registers read their reset values from the first cycle
+              and the unmapped read returns 0 with PSLVERR (seeds 1 and 3).
+              The ``irq`` check fails as above. With seed 2 the run stops in
+              the second cycle of the first reset on the tracker checker's
+              ``a_retire_finished`` assertion.
+credits       8 snoop and 8 response flits before the first credit returns,
+              and all 12 of each in the end. Passes.
+============= ================================================================
 
 Compression test
 ----------------
