@@ -187,8 +187,9 @@ Env::Env(const Knobs& knobs_in, uint64_t seed, const std::string& name)
       rng_(seed) {
   context_->randSeed(static_cast<int>(seed & 0x7fffffff));
 
-  // Take +verilator+rand+reset from the command line, which only the default context parsed
-  context_->randReset(Verilated::threadContextp()->randReset());
+  // Take +verilator+rand+reset from the default context, which alone parsed the command line. The thread's context
+  // can be an earlier environment's, already destroyed.
+  context_->randReset(Verilated::defaultContextp()->randReset());
   top_.reset(new Vbzd_top(context_.get()));
   for (int core = 0; core < kCores; ++core) caches.emplace_back(new Cache(*this, core));
   model.on_failure([this](const std::string& text) { fail("model: " + text); });

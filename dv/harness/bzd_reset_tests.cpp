@@ -592,7 +592,7 @@ bool reset_credits(uint64_t seed) {
 }
 
 bool run_case(const char* name, const std::function<bool()>& body) {
-  const char* chosen = Verilated::commandArgsPlusMatch("reset_case=");
+  const char* chosen = Verilated::defaultContextp()->commandArgsPlusMatch("reset_case=");
   if (chosen && *chosen && std::strcmp(chosen + std::strlen("+reset_case="), name) != 0) return true;
   std::printf("-- %s\n", name);
   return body();
