@@ -324,30 +324,30 @@ Entry            Seeds      What it covers                                   Sta
 model_ref        1          Requests table, screening, evictions, folds,     passes
                             pacing, checks that must fire (plain and with
                             the sanitizers)
-top_random       1 2 3 4    4,000 loads, stores and evictions over ten sets  passes
+top_random       1 2 3 4    4,000 loads, stores and evictions over ten sets  known issue
                             of twelve regions, 1% hostile messages
                             (duplicate and stray acks, PutM from a
                             non-owner, Upgrade from a former sharer), LLC
                             backpressure, late credits, skewed latency,
                             counters and error log against the model (R5,
                             R6, R15)
-top_quiet        1 2        the same traffic without hostile messages and    passes
+top_quiet        1 2        the same traffic without hostile messages and    known issue
                             backpressure
-top_directed     1          same-set gaps of 1 to 4 for extension then Put,  passes
+top_directed     1          same-set gaps of 1 to 4 for extension then Put,  known issue
                             two misses for the last way, fold then lookup
                             (R1); same-block gaps of 1 to 4 behind GetM on S
                             and on R (R2); 2 to 48 GetM to one block with
                             same-bank traffic (R3); CompAck before FwdAck
                             (R4); Puts from sharers (R5); delayed and
                             stale-generation acks (R6)
-top_perf         1          lookup and first-flit latency on free ports and  passes
+top_perf         1          lookup and first-flit latency on free ports and  known issue
                             beside writebacks (R8)
 top_throughput   1          throughput sweep at occupancy 37, 64 and 128     known issue
                             with per-port use (R8, R9), power-of-two stride
                             and one-bank streams (R10)
 top_modes        1          random traffic after a mode change to lazy       known issue
                             merge off, plain sparse, and 16-block hashed
-top_races        1 2        GetS 1 to 4 cycles behind its region's           passes
+top_races        1 2        GetS 1 to 4 cycles behind its region's           known issue
                             eviction; PutM crossing the BackInv of a block
                             or region victim; PutE and PutM crossing
                             FwdGetS and FwdGetM; fold target locked; full
@@ -358,7 +358,7 @@ top_races        1 2        GetS 1 to 4 cycles behind its region's           pas
                             a set locked; each with its cover points
 top_races16      1          full dirty 16-block region victims at PACE 8     known issue
                             and 20
-top_storm        1          128 cores stream private regions into one set    passes
+top_storm        1          128 cores stream private regions into one set    known issue
                             (and into eight sets of one bank beside bursts
                             that fill the retry queue, R3) while two cores
                             alternate stores in one region, acks within 200
@@ -386,13 +386,21 @@ top_modes                a MODE write on an idle slice starts no drain, since
                          flushed
 top_races16              the 16-block region victims need the same mode
                          change and stop there
+top_random, top_quiet,   from a random start ``irq`` can be high in the first
+top_directed, top_perf,  cycle of the power-on reset, before the first clock
+top_races, top_storm     edge, and the harness requires every named output
+                         low while ``rst_n`` is low. With that one check left
+                         out each of them passes from a random start (seeds 1
+                         and 2 under Verilator).
 top_reset                ``irq`` stays high in the first cycle with ``rst_n``
-                         low when IRQ_STATUS had an enabled bit set before the
-                         reset, and with seed 2 the tracker checker's
+                         low, at power-on from a random start and in every
+                         later reset when IRQ_STATUS had an enabled bit set,
+                         and with seed 2 the tracker checker's
                          ``a_retire_finished`` assertion fails in the second
                          cycle of a reset in traffic
 top_compress             the block-only half needs the mode change, which
-                         stops at STATUS flushed
+                         stops at STATUS flushed, and ``irq`` can be high in
+                         the first cycle of the power-on reset
 ======================== ======================================================
 
 The top-level tests do not yet cover malformed flits, ECC injection and
