@@ -21,6 +21,7 @@ constexpr int kRegionLog = 3;
 constexpr int kRegionBlocks = 1 << kRegionLog;
 constexpr int kFootprintRegions = kFootprintBlocks / kRegionBlocks;
 constexpr uint32_t kUpperBase = 0x100;
+constexpr uint64_t kIssueCycles = 1000000;
 
 struct Result {
   bool ran = false;
@@ -104,12 +105,13 @@ bool run_footprint(uint64_t seed, const Trace& trace, int rlog, Result& result) 
     if (msg.opcode == OP_INV || msg.opcode == OP_BACKINV) ++result.port;
   };
 
-  // Issue every core's blocks in its own order
+  // Issue every core's blocks in its own order. A failed check does not stop the trace, so the counts stay whole.
   std::vector<size_t> next(kCores, 0);
   size_t issued = 0;
   size_t report = 4096;
   uint64_t start = env.cycle();
-  while (issued < static_cast<size_t>(kFootprintBlocks) && !env.failed()) {
+  uint64_t limit = start + kIssueCycles;
+  while (issued < static_cast<size_t>(kFootprintBlocks) && env.cycle() < limit) {
     for (int core = 0; core < kCores; ++core) {
       const std::vector<int>& own = trace.blocks[static_cast<size_t>(core)];
       size_t& position = next[static_cast<size_t>(core)];
@@ -131,6 +133,9 @@ bool run_footprint(uint64_t seed, const Trace& trace, int rlog, Result& result) 
       report += 4096;
     }
   }
+  if (issued < static_cast<size_t>(kFootprintBlocks)) {
+    env.fail("only " + std::to_string(issued) + " blocks were requested in " + std::to_string(kIssueCycles) + " cycles");
+  }
   env.drain(400000);
   result.cycles = env.cycle() - start;
 
@@ -138,7 +143,7 @@ bool run_footprint(uint64_t seed, const Trace& trace, int rlog, Result& result) 
   for (const auto& cache : env.caches) result.held += cache->lines().size();
   result.reg = env.read_reg(BZD_CNT_DIRINV_OFFSET);
   result.model = env.model.counter(CNT_DIRINV);
-  result.ran = true;
+  result.ran = issued == static_cast<size_t>(kFootprintBlocks);
   std::printf("  %llu cycles, %zu blocks still cached, directory-induced invalidations: snoop out %llu, CNT_DIRINV %u,"
               " model %u\n",
               static_cast<unsigned long long>(result.cycles), result.held,
