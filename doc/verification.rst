@@ -471,15 +471,16 @@ traffic       Nine resets with 58 to 63 transactions in flight, six of them
               fails the output check, because ``irq`` is high in its first
               cycle with ``rst_n`` low.
 putm,         Resets after 2 or 3 of the 5 flits. The leftover flits are
-wbdata,       taken and dropped, and every check passes.
-fwddata
+wbdata,       taken and dropped, and every check passes, except the ``irq``
+fwddata       check of the power-on reset with seed 1.
 registers     All 21 registers read their reset values from the first cycle
               and the unmapped read returns 0 with PSLVERR (seeds 1 and 3).
               The ``irq`` check fails as above. With seed 2 the run stops in
               the second cycle of the first reset on the tracker checker's
               ``a_retire_finished`` assertion.
 credits       8 snoop and 8 response flits before the first credit returns,
-              and all 12 of each in the end. Passes.
+              and all 12 of each in the end. Passes, except the ``irq`` check
+              of the power-on reset with seed 1.
 ============= ================================================================
 
 Compression test
