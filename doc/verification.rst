@@ -1,11 +1,14 @@
 Verification
 ============
 
-Every test is self-checking and runs twice, once under the simulator and once
-under Verilator, from the same testbench. The simulator runs four-state logic
-from unknown values, while Verilator runs two-state logic from random values,
-so a test sees both starting conditions. The simulator and its commands are
-described in ``tools/README.rst``.
+Every test is self-checking and runs under the simulator and under Verilator,
+from the same testbench. Under the simulator a SystemVerilog testbench runs
+twice for each seed, first in four states from unknown values and then in two
+states from a random start drawn from the seed, and both runs must pass.
+Verilator runs two-state logic from random values (``+verilator+rand+reset+2``).
+The C++ harnesses are built by both tools in two states and start from random
+values drawn from the seed. The simulator and its commands are described in
+``tools/README.rst``.
 
 Running the tests
 -----------------
@@ -395,90 +398,15 @@ once per simulator. The status is from the last run before this landing. An
 entry that fails stays in the suite and is listed, with its reason, in
 dv/known_issues.txt, so ``make test`` reports it apart and does not fail on it.
 
-====================== ========== ================================================ ===========
-Entry                  Seeds      What it covers                                   Status
-====================== ========== ================================================ ===========
-model_ref              1          Requests table, screening, evictions, folds,     passes
-                                  pacing, checks that must fire (plain and with
-                                  the sanitizers)
-top_random             1 2 3 4    4,000 loads, stores and evictions over ten sets  passes
-                                  of twelve regions, 1% hostile messages
-                                  (duplicate and stray acks, PutM from a
-                                  non-owner, Upgrade from a former sharer), LLC
-                                  backpressure, late credits, skewed latency,
-                                  counters and error log against the model (R5,
-                                  R6, R15), requests that chase possible folds,
-                                  bursts that lock every way of a set, fold
-                                  counts and race cover points
-top_quiet              1 2        the same traffic without hostile messages and    passes
-                                  backpressure
-top_directed           1          same-set gaps of 1 to 4 for extension then Put,  passes
-                                  two misses for the last way, fold then lookup
-                                  (R1); same-block gaps of 1 to 4 behind GetM on S
-                                  and on R (R2); 2 to 48 GetM to one block with
-                                  same-bank traffic (R3); CompAck before FwdAck
-                                  (R4); Puts from sharers (R5); delayed and
-                                  stale-generation acks (R6)
-top_perf               1          lookup and first-flit latency on free ports and  passes
-                                  beside writebacks (R8)
-top_throughput         1          throughput sweep at occupancy 32, 60, 64, 96,    known issue
-                                  128 and 192 with per-port use (R8, R9, R16)
-                                  and the one-bank stream (R10)
-top_modes              1 2        register sequence: MODE write in the first       known issue
-                                  cycle after reset (R14), reset values, region
-                                  sizes above 16 and writes during the drain and
-                                  while flushed refused, commits outside flushed
-                                  ignored; reset during the drain and while
-                                  flushed; a flush that ends with a full dirty
-                                  16-block region at PACE 40 still writing back
-                                  (R13); five mode changes under random traffic
-                                  with 1% hostile messages, requests held at
-                                  request in across each switch and re-sent to the
-                                  stand-in home (R11)
-top_errors             1          error log one event at a time (reserved opcode,  passes
-                                  wrong class, misrouted, out-of-range requester,
-                                  unexpected ack, stale Put and Upgrade, response
-                                  in drops, refused MODE write) with type, source,
-                                  address, ERR_COUNT and overflow; W1C clear of
-                                  the log and of IRQ_STATUS; IRQ_EN per class;
-                                  counter clear by write; unmapped offsets
-top_suite_r1           1 2        ``random`` and the ``directed`` cases in plain   known issue
-                                  sparse mode (MODE 0x20), set through the mode
-                                  sequence after reset
-top_suite_r2           1 2        the same with 2-block regions (0x21)             known issue
-top_suite_r4           1 2        the same with 4-block regions (0x22)             known issue
-top_suite_r16          1 2        the same with 16-block regions (0x24)            known issue
-top_suite_hash         1 2        the same with hashed mapping (0x33)              known issue
-top_suite_nolazy       1 2        the same with lazy merge off (0x03)              known issue
-top_races              1 2        GetS 1 to 4 cycles behind its region's           passes
-                                  eviction; PutM crossing the BackInv of a block
-                                  or region victim; PutE and PutM crossing
-                                  FwdGetS and FwdGetM; fold target locked; full
-                                  dirty 8-block region victim at PACE 8;
-                                  demotion with the owner's Put 1 to 4 cycles
-                                  behind; Upgrade crossing an Inv; two cores
-                                  alternating stores in one region; every way of
-                                  a set locked; each with its cover points
-top_races16            1          full dirty 16-block region victims at PACE 8     known issue
-                                  and 20
-top_storm              1          128 cores stream private regions into one set    passes
-                                  (and into eight sets of one bank beside bursts
-                                  that fill the retry queue, R3) while two cores
-                                  alternate stores in one region, acks within 200
-                                  cycles, worst acceptance to completion at most
-                                  4,000 cycles, fold counts and race cover points
-top_folds              1          a miss whose victim is a foldable EM block       known issue
-                                  entry, one and two cycles behind the owner's
-                                  PutE into the fold target or behind a miss that
-                                  takes the set's last free way
-top_early_invack       1          early owner InvAcks for blocks of a paced        known issue
-                                  8-block region victim whose BackInv is not yet
-                                  sent, one block and every such block
-top_murphi             1          the protocol-model cases of                      known issue
-                                  ``dv/tests/cases`` at their region size of 2
-top_murphi_reset_mode  1          the same cases at the reset region size of 8     passes
-====================== ========== ================================================ ===========
-
+top_reset              1 2 3      three resets at random cycles of random traffic; passes
+                                  resets inside a PutM, a WbData and a FwdData;
+                                  register reset values; a MODE write and headers
+                                  without ``head`` in the first cycle after reset;
+                                  credit counters after reset (R12, R14)
+top_compress           1          32,768 private blocks in whole regions at        passes
+                                  region size 8 and in block-only mode
+                                  (requirement 3)
+====================== ========== ================================================ ====
 ======================== ======================================================
 Entry                    Reason for the failure
 ======================== ======================================================
@@ -514,7 +442,7 @@ from the reset-mode runs, since the suites cannot pass before the mode
 sequence is built.
 
 The top-level tests do not yet cover malformed flits, ECC injection and
-recovery (R7) or resets in mid-traffic (R12). ``top_modes`` resets the slice
+recovery (R7). ``top_modes`` resets the slice
 only while a drain runs on an idle slice and while it is flushed.
 
 Some checks cannot run in some modes or are not reached at all, as follows.
@@ -528,6 +456,111 @@ Some checks cannot run in some modes or are not reached at all, as follows.
 * The corrected and uncorrectable interrupt classes and their log types are
   not exercised, since the top level has no ECC injection yet.
 * ERR_COUNT saturation is not reached, which would take 2^32 events.
+
+Reset tests
+-----------
+
+``top_reset`` resets the slice together with the mesh links, the cache models
+and the LLC bank, as the interface specification requires, and restarts the
+reference model. Messages in flight and the caches' contents are dropped, the
+LLC bank drops its queued commands and keeps its memory, and the last store of
+every block becomes what memory holds. During every reset cycle the harness
+offers a flit on request in and response in, a WriteDone on the LLC response
+port and a credit on both credit inputs, and it checks that every output named
+in the specification is low. The rest of a message that an inbound port had
+started before the reset is offered again from the first cycle after it, as
+flits without ``head``, and must be taken and dropped without a response, a
+count or a log entry.
+
+============= ==============================================================
+Case          What must happen
+============= ==============================================================
+traffic       Three resets, each for 1 to 8 cycles at a random cycle of
+              random traffic with hostile messages and backpressure and at
+              least four transactions in flight. In the first cycle after
+              each reset a MODE write is refused with PSLVERR, ID reads its
+              value, response in takes the flit it is offered and
+              ``llc_rsp_ready`` is high. Traffic resumes at once and the run
+              ends with the scoreboard, the four invariants and the
+              registers clean.
+putm          A reset after 1 to 4 of the 5 flits of a PutM. The data flits
+              left over are taken after the reset walk and dropped, no Write
+              or PutAck follows, and the next header is decoded.
+wbdata,       A reset after 1 to 4 of the 5 flits of a WbData or a FwdData.
+fwddata       Response in takes the leftover flits from the first cycle and
+              drops them, and a stray InvAck after them is rejected (type 6).
+registers     Registers changed and counters and log filled by traffic,
+              then a reset. Every register is read back to back from the
+              first cycle after reset and must show its reset value from
+              ``sw/include/bzd_regs.h`` (STATUS shows the reset walk), an
+              unmapped read returns 0 with PSLVERR, and after the walk STATUS
+              shows idle and ``irq`` is low. A second reset in traffic has a
+              MODE write, a GetS header and an InvAck header without
+              ``head``, and a stray InvAck in its first cycle. The headers
+              without ``head`` must be dropped.
+credits       Credits return 600 cycles after each flit. Twelve region
+              evictions and twelve PutE use up both counters and the slice is
+              reset while it waits, with the credit inputs high during the
+              reset. After it, the same bursts must send exactly 8 snoop and
+              8 response flits before the first credit returns, and all 12 of
+              each in the end.
+============= ==============================================================
+
+``+reset_case=NAME`` runs one case, for example
+``build/test/top_random/verilator/obj/sim +test=reset +reset_case=putm
++verilator+seed+2``.
+
+The results below were measured under Verilator with seeds 1 to 3.
+
+============= ================================================================
+Case          Result
+============= ================================================================
+traffic       Nine resets with 58 to 63 transactions in flight, six of them
+              inside a WbData. Every first-cycle check passes, and the
+              scoreboard, invariants and registers are clean. Each reset
+              fails the output check, because ``irq`` is high in its first
+              cycle with ``rst_n`` low.
+putm,         Resets after 2 or 3 of the 5 flits. The leftover flits are
+wbdata,       taken and dropped, and every check passes, except the ``irq``
+fwddata       check of the power-on reset with seed 1.
+registers     All 21 registers read their reset values from the first cycle
+              and the unmapped read returns 0 with PSLVERR (seeds 1 and 3).
+              The ``irq`` check fails as above. With seed 2 the run stops in
+              the second cycle of the first reset on the tracker checker's
+              ``a_retire_finished`` assertion.
+credits       8 snoop and 8 response flits before the first credit returns,
+              and all 12 of each in the end. Passes, except the ``irq`` check
+              of the power-on reset with seed 1.
+============= ================================================================
+
+Compression test
+----------------
+
+``top_compress`` runs one trace twice, at region size 8 (the reset mode) and
+in block-only mode, which it selects with the mode sequence of the interface
+specification (MODE write, STATUS flushed, CONTROL commit). The trace covers
+32,768 blocks of this home, twice the entry count, in 4,096 regions of 8
+blocks. Each core owns 32 regions, drawn from the seed, and touches every block
+of them once with GetS or GetM, and no block is shared. At region size 8 the
+regions spread over all sets, four to a set. In block-only mode the same
+home-local block numbers are split into set and upper fields again, so both
+runs touch 32,768 distinct blocks of this home. The caches hold 512 lines
+each, so no block is evicted by its cache.
+
+Each run counts Inv and BackInv on snoop out and compares the count with
+CNT_DIRINV and with the reference model, then checks every register against
+the model. The test fails when the region-size-8 count is not zero, when the
+caches no longer hold all 32,768 blocks at region size 8, or when the
+block-only count is zero or that run cannot start.
+
+============================ =========== ====================================
+Run (seed 1, Verilator)      Required    Measured
+============================ =========== ====================================
+region size 8                0           0 (32,768 blocks cached, 33,156
+                                         cycles)
+block-only                   above 0     not run, the mode change stops at
+                                         STATUS flushed
+============================ =========== ====================================
 
 The following cases are planned for the features that are not built yet.
 

@@ -2,7 +2,7 @@
 
 TOP_HARNESS_CPP := dv/model/bzd_ref_model.cpp dv/harness/bzd_env.cpp dv/harness/bzd_cache.cpp \
   dv/harness/bzd_tests.cpp dv/harness/bzd_races.cpp dv/harness/bzd_ackdelay.cpp dv/harness/bzd_cover.cpp \
-  dv/harness/bzd_murphi.cpp dv/harness/bzd_modes.cpp
+  dv/harness/bzd_murphi.cpp dv/harness/bzd_modes.cpp dv/harness/bzd_reset_tests.cpp dv/harness/bzd_compress.cpp
 TOP_HARNESS_SOURCES := -f rtl/bzd_sim.f -f rtl/bzd.f -f rtl/bzd_chk.f dv/harness/bzd_trace_mon.sv
 
 # Compile the generated design without optimization. It builds in about three minutes on two jobs, and the
@@ -32,7 +32,7 @@ $(foreach test,$(TOP_MODE_SUITES),$(eval $(test)_SEEDS := 1 2))
 
 # Groups that run the harness of top_random, to avoid building the design once per group
 TOP_SHARED_TESTS := top_directed top_perf top_throughput top_modes top_quiet top_races top_races16 top_storm \
-  top_folds top_early_invack top_murphi top_murphi_reset_mode
+  top_folds top_early_invack top_murphi top_murphi_reset_mode top_reset top_compress
 TOP_SHARED_TESTS += top_errors $(TOP_MODE_SUITES)
 TESTS += $(TOP_SHARED_TESTS)
 
@@ -58,6 +58,11 @@ top_early_invack_ARGS := +test=early_invack
 # Cases from the protocol models, at their own region size of 2 blocks and at the reset size of 8
 top_murphi_ARGS := +test=murphi
 top_murphi_reset_mode_ARGS := +test=murphi_reset_mode
+
+# Resets in mid-traffic and inside messages, the first cycle after reset, and the compression footprint
+top_reset_ARGS := +test=reset
+top_reset_SEEDS := 1 2 3
+top_compress_ARGS := +test=compress
 
 define top_shared_rule
 $(BUILD)/test/$(1)/$(2)/results: $(BUILD)/test/top_random/$(2)/results FORCE
