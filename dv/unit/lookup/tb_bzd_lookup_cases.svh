@@ -402,6 +402,8 @@ task automatic case_corrected_ways();
   check(first_writes[0] && !first_writes[1], $sformatf(
         "first lookup wrote ways %b, expected way 0 and not way 1", first_writes));
   check(second_writes[1], $sformatf("second lookup wrote ways %b, expected way 1", second_writes));
+endtask
+
 // Measure conflict-free misses with every tracker held a fixed number of cycles. A request takes its
 // credit at issue and allocates four cycles later, and a retirement is credited at issue in its
 // own cycle, so the issue rate is exactly min(1, 64 / occupancy) in steady state. With a fixed
