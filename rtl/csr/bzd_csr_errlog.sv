@@ -42,6 +42,7 @@ module bzd_csr_errlog
   bzd_elog_t first;
   logic [IRQ_W-1:0] classes;
   logic kept_valid;
+  logic irq_q;
   logic [CNT_W-1:0] kept_count;
   logic [CNT_W:0] count_sum;
 
@@ -122,11 +123,14 @@ module bzd_csr_errlog
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       irq_status <= '0;
-      irq <= 1'b0;
+      irq_q <= 1'b0;
     end else begin
       irq_status <= (irq_status & ~irq_clear) | classes;
-      irq <= |(irq_status & irq_enable);
+      irq_q <= |(irq_status & irq_enable);
     end
   end
+
+  // Hold the interrupt low through reset, including its first cycle before the register clears
+  assign irq = irq_q && rst_n;
 
 endmodule
