@@ -9,6 +9,7 @@ rtl/if/bzd_array_if.sv
 rtl/if/bzd_buf_if.sv
 rtl/if/bzd_ctl_if.sv
 rtl/if/bzd_decide_if.sv
+rtl/if/bzd_drain_if.sv
 rtl/if/bzd_egress_if.sv
 rtl/if/bzd_event_if.sv
 rtl/if/bzd_follow_if.sv
@@ -38,6 +39,7 @@ rtl/lookup/bzd_lookup.sv
 rtl/lookup/bzd_lookup_bypass.sv
 rtl/lookup/bzd_lookup_commit.sv
 rtl/lookup/bzd_lookup_decide.sv
+rtl/lookup/bzd_lookup_flush.sv
 rtl/lookup/bzd_lookup_issue.sv
 rtl/lookup/bzd_lookup_s3.sv
 rtl/tracker/bzd_retry_queue.sv
@@ -52,8 +54,10 @@ rtl/protocol/bzd_proto_decide.sv
 rtl/protocol/bzd_protocol.sv
 rtl/protocol/bzd_snoop_queue.sv
 rtl/evict/bzd_evict.sv
+rtl/evict/bzd_evict_flush.sv
 rtl/evict/bzd_evict_pacer.sv
 rtl/csr/bzd_csr.sv
 rtl/csr/bzd_csr_count.sv
 rtl/csr/bzd_csr_errlog.sv
+rtl/csr/bzd_csr_mode.sv
 rtl/top/bzd_top.sv

@@ -7,6 +7,7 @@ module bzd_csr
     input logic rst_n,
     bzd_apb_if.completer apb,
     bzd_ctl_if.csr ctl,
+    bzd_drain_if.csr drain,
     bzd_event_if.csr ev_ingress,
     bzd_event_if.csr ev_array,
     bzd_event_if.csr ev_lookup,
@@ -40,8 +41,13 @@ module bzd_csr
   localparam int unsigned MODE_HASH = 4;
   localparam int unsigned MODE_LAZY = 5;
 
+  // CONTROL fields
+  localparam int unsigned CONTROL_COMMIT = 0;
+
   // STATUS fields
   localparam int unsigned STATUS_INIT = 0;
+  localparam int unsigned STATUS_DRAIN = 1;
+  localparam int unsigned STATUS_FLUSHED = 2;
   localparam int unsigned STATUS_IDLE = 3;
 
   logic setup;
@@ -74,6 +80,16 @@ module bzd_csr
   logic [CNT_W-1:0] err_count;
   logic [IRQ_W-1:0] irq_status;
 
+  // Mode sequence
+  logic mode_write;
+  logic commit_write;
+  logic mode_running;
+  logic mode_draining;
+  logic mode_flushed;
+  logic [RLOG_W-1:0] pending_rlog;
+  logic pending_hash;
+  logic pending_lazy;
+
   // Decode the APB phase
   assign setup = apb.psel && !apb.penable;
   assign access = apb.psel && apb.penable;
@@ -94,12 +110,14 @@ module bzd_csr
       REG_PARAMS: read_value = PARAMS_VALUE;
       REG_STATUS: begin
         read_value[STATUS_INIT] = ctl.init_busy;
+        read_value[STATUS_DRAIN] = mode_draining;
+        read_value[STATUS_FLUSHED] = mode_flushed;
         read_value[STATUS_IDLE] = ctl.idle;
       end
       REG_MODE: begin
-        read_value[RLOG_W-1:0] = ctl.rlog;
-        read_value[MODE_HASH]  = ctl.hash;
-        read_value[MODE_LAZY]  = ctl.lazy;
+        read_value[RLOG_W-1:0] = pending_rlog;
+        read_value[MODE_HASH]  = pending_hash;
+        read_value[MODE_LAZY]  = pending_lazy;
       end
       REG_CONTROL: read_value = '0;
       REG_PACE: read_value[PACE_W-1:0] = pace_q;
@@ -123,9 +141,10 @@ module bzd_csr
     endcase
   end
 
-  // A mode write is refused during the reset walk or for a region above 16 blocks
+  // A mode write is refused during the reset walk, once a mode change has started, or for a
+  // region above 16 blocks
   assign refuse = apb.pwrite && apb.paddr == REG_MODE &&
-      (ctl.init_busy || apb.pwdata[RLOG_W-1:0] > RLOG_W'(MAX_RLOG));
+      (ctl.init_busy || !mode_running || apb.pwdata[RLOG_W-1:0] > RLOG_W'(MAX_RLOG));
 
   // Sample read data and the response in the setup phase, so there are no wait states
   always_ff @(posedge clk) begin
@@ -169,11 +188,39 @@ module bzd_csr
     end
   end
 
-  // Drive the reset mode, since MODE writes are not applied without the drain and commit sequence
-  assign ctl.rlog = MODE_RLOG_RESET;
-  assign ctl.hash = MODE_HASH_RESET;
-  assign ctl.lazy = MODE_LAZY_RESET;
-  assign ctl.req_stop = 1'b0;
+  // Apply a new mode through drain, flush and commit
+  assign mode_write = write && !error_q && apb.paddr == REG_MODE;
+  assign commit_write = write && !error_q && apb.paddr == REG_CONTROL && apb.pwdata[CONTROL_COMMIT];
+
+  bzd_csr_mode u_mode (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mode_write(mode_write),
+      .write_rlog(apb.pwdata[RLOG_W-1:0]),
+      .write_hash(apb.pwdata[MODE_HASH]),
+      .write_lazy(apb.pwdata[MODE_LAZY]),
+      .commit_write(commit_write),
+      .idle(ctl.idle),
+      .pipe_empty(ctl.pipe_empty),
+      .walk_done(ctl.walk_done),
+      .req_empty(drain.req_empty),
+      .bufs_empty(drain.bufs_empty),
+      .writes_idle(drain.writes_idle),
+      .flush_sent(drain.flush_sent),
+      .flush_done(drain.flush_done),
+      .running(mode_running),
+      .draining(mode_draining),
+      .flushed(mode_flushed),
+      .req_stop(ctl.req_stop),
+      .walk_start(ctl.walk_start),
+      .flush_req(drain.flush_req),
+      .pending_rlog(pending_rlog),
+      .pending_hash(pending_hash),
+      .pending_lazy(pending_lazy),
+      .rlog(ctl.rlog),
+      .hash(ctl.hash),
+      .lazy(ctl.lazy)
+  );
 
   // A pace of 0 acts as 1
   assign ctl.pace = (pace_q == '0) ? PACE_W'(1) : pace_q;

@@ -7,7 +7,7 @@ module bzd_evict
     input logic rst_n,
     input logic [HOME_W-1:0] home_id,
 
-    bzd_ctl_if.user ctl,
+    bzd_ctl_if.evict ctl,
     bzd_victim_if.evict vic,
     bzd_msg_if.source pace,
     bzd_event_if.source ev
@@ -254,6 +254,20 @@ module bzd_evict
       .capture_addr(first_block),
       .capture_blocks(region_blocks),
       .pace(pace)
+  );
+
+  // Flush walk, started only while request in is stopped
+  bzd_evict_flush u_flush (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(ctl.req_stop && ctl.walk_start),
+      .done(ctl.walk_done),
+      .flush_valid(vic.flush_valid),
+      .flush_set(vic.flush_set),
+      .flush_take(vic.flush_take),
+      .report_valid(vic.report_valid),
+      .report_set(vic.report_set),
+      .report_result(vic.report_result)
   );
 
   // Evictions count their invalidations at the snoop port

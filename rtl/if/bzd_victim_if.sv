@@ -33,6 +33,14 @@ interface bzd_victim_if;
   bzd_msg_t bl_snp;
   logic [BADDR_W-1:0] bl_addr;
 
+  // Flush walk steps and their S4 outcome
+  logic flush_valid;
+  logic [SET_W-1:0] flush_set;
+  logic flush_take;
+  logic report_valid;
+  logic [SET_W-1:0] report_set;
+  logic [1:0] report_result;
+
   modport evict(
       input pre_entry,
       output pre_fold_ok,
@@ -57,7 +65,13 @@ interface bzd_victim_if;
       output bl_alloc,
       output bl_snp_valid,
       output bl_snp,
-      output bl_addr
+      output bl_addr,
+      output flush_valid,
+      output flush_set,
+      input flush_take,
+      input report_valid,
+      input report_set,
+      input report_result
   );
 
   modport lookup(
@@ -84,6 +98,12 @@ interface bzd_victim_if;
       input bl_alloc,
       input bl_snp_valid,
       input bl_snp,
-      input bl_addr
+      input bl_addr,
+      input flush_valid,
+      input flush_set,
+      output flush_take,
+      output report_valid,
+      output report_set,
+      output report_result
   );
 endinterface

@@ -26,8 +26,11 @@ module bzd_ingress
     bzd_ack_if.ingress ack,
     bzd_buf_if.ingress buf_if,
     bzd_msg_if.source err,
+    bzd_drain_if.ingress drain,
     bzd_event_if.source ev
 );
+
+  localparam int unsigned NUM_BUFS = REQ_BUFS + RSP_BUFS;
 
   // Request pool
   logic req_buf_avail;
@@ -62,6 +65,11 @@ module bzd_ingress
   logic rsp_log_taken;
   logic rsp_turn_q;
   bzd_events_t events;
+
+  // Buffer occupancy for the drain
+  logic [NUM_BUFS-1:0] bufs_taken;
+  logic [NUM_BUFS-1:0] bufs_freed;
+  logic [NUM_BUFS-1:0] bufs_busy_q;
 
   bzd_ingress_req u_req (
       .clk(clk),
@@ -164,6 +172,31 @@ module bzd_ingress
     events = '0;
     events.rejected = {1'b0, ev.log_valid};
   end
+
+  // Mirror the pools' busy bits, so the drain sees every block held for a request or an LLC Write
+  always_comb begin
+    bufs_taken = '0;
+    bufs_freed = '0;
+    if (req_buf_alloc) bufs_taken[req_buf_free_id] = 1'b1;
+    if (rsp_buf_alloc) bufs_taken[rsp_buf_free_id] = 1'b1;
+    if (req_buf_release) bufs_freed[req_buf_release_id] = 1'b1;
+    if (rsp_buf_release) bufs_freed[rsp_buf_release_id] = 1'b1;
+    if (rsp_buf_refuse) bufs_freed[rsp_buf_refuse_id] = 1'b1;
+    if (buf_if.free_valid) bufs_freed[buf_if.free_id] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bufs_busy_q <= '0;
+    end else begin
+      bufs_busy_q <= (bufs_busy_q | bufs_taken) & ~bufs_freed;
+    end
+  end
+
+  // Report what the drain and its checker need
+  assign drain.req_empty = !req.valid && bufs_busy_q[REQ_BUFS-1:0] == '0;
+  assign drain.bufs_empty = bufs_busy_q == '0;
+  assign drain.req_head = req_in_valid && req_in_ready && req_in_head;
 
   assign ev.log_valid = req_log_valid || rsp_log_valid;
   assign ev.log = req_log_taken ? req_log : rsp_log;

@@ -7,7 +7,7 @@ module bzd_lookup
     input logic clk,
     input logic rst_n,
     input logic [HOME_W-1:0] home_id,
-    bzd_ctl_if.user ctl,
+    bzd_ctl_if.lookup ctl,
     bzd_req_if.lookup req,
     bzd_array_if.lookup arr,
     bzd_search_if.lookup srch,
@@ -19,7 +19,10 @@ module bzd_lookup
 
   // Stage state
   logic issue;
+  // The flush mark travels with the staged key and is first read at S4
+  /* verilator lint_off UNUSEDSIGNAL */
   bzd_lkp_key_t issue_key;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic s2_valid;
   bzd_lkp_key_t s2_key;
   logic s3_valid;
@@ -50,6 +53,9 @@ module bzd_lookup
   bzd_entry_t hit_entry;
   bzd_entry_t own_entry;
   logic [NUM_WAYS-1:0][WAY_W-1:0] ch_fold_way;
+
+  // Flush step record
+  bzd_lkp_s5_t flush_s5;
 
   // S5 results
   logic [NUM_WAYS-1:0] wr_mask;
@@ -130,6 +136,9 @@ module bzd_lookup
       .wb_free(wb_free),
       .flight(flight),
       .flight_new(flight_new),
+      .flush_valid(vic.flush_valid),
+      .flush_set(vic.flush_set),
+      .flush_take(vic.flush_take),
       .issue(issue),
       .issue_key(issue_key),
       .s2_valid(s2_valid),
@@ -239,7 +248,25 @@ module bzd_lookup
       .free_count(srch.free_count),
       .alloc_tid(alloc_tid),
       .alloc_gen(alloc_gen),
+      .flush_s5(flush_s5),
       .s5(s5)
+  );
+
+  // S4 flush step and its report to the walk
+  bzd_lookup_flush u_flush (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s4(s4),
+      .s5(s5),
+      .view(view),
+      .ue(ue),
+      .corr(corr),
+      .plru(plru),
+      .free_count(srch.free_count),
+      .flush_s5(flush_s5),
+      .report_valid(vic.report_valid),
+      .report_set(vic.report_set),
+      .report_result(vic.report_result)
   );
 
   // S5 commit
@@ -289,7 +316,11 @@ module bzd_lookup
 
   assign arr.wr_mask = wr_mask;
   assign vic.bl_set  = s5.key.set;
-  assign vic.bl_tid  = alloc_tid[1];
-  assign vic.bl_gen  = alloc_gen[1];
+  // A flush step evicts with the first tracker slot
+  assign vic.bl_tid = s5.key.flush ? alloc_tid[0] : alloc_tid[1];
+  assign vic.bl_gen = s5.key.flush ? alloc_gen[0] : alloc_gen[1];
+
+  // Nothing in S1 to S5, for the drain
+  assign ctl.pipe_empty = !issue && flight == '0;
 
 endmodule

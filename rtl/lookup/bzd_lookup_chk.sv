@@ -20,6 +20,7 @@ module bzd_lookup_chk
     input logic [NUM_BANKS-1:0][WB_CNT_W-1:0] wb_free,
     input logic issue,
     input logic issue_retried,
+    input logic issue_flush,
     input logic s3_valid,
     input logic array_s3_valid,
     input logic s4_valid,
@@ -56,11 +57,13 @@ module bzd_lookup_chk
   logic [IN_FLIGHT-1:0] flight_new;
   bzd_req_t issued_req[IN_FLIGHT];
   logic [IN_FLIGHT-1:0] issued_retried;
+  logic [IN_FLIGHT-1:0] issued_flush;
+  logic flush_step;
   bzd_req_t chosen;
   int busy;
   int busy_new;
 
-  assign chosen = (rq_valid && rq_ready) ? rq_req : req;
+  assign chosen = issue_flush ? '0 : (rq_valid && rq_ready) ? rq_req : req;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -75,6 +78,7 @@ module bzd_lookup_chk
   always_ff @(posedge clk) begin
     issued_req[0]  <= chosen;
     issued_retried <= {issued_retried[IN_FLIGHT-2:0], issue_retried};
+    issued_flush <= {issued_flush[IN_FLIGHT-2:0], issue_flush};
     for (int stage = 1; stage < IN_FLIGHT; stage++) begin
       issued_req[stage] <= issued_req[stage-1];
     end
@@ -82,11 +86,14 @@ module bzd_lookup_chk
 
   assign busy = $countones(flight);
   assign busy_new = $countones(flight_new);
+  assign flush_step = trace.valid && issued_flush[IN_FLIGHT-1];
 
   // Issue handshakes
   a_issue_is_handshake :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue == ((req_valid && req_ready) || (rq_valid && rq_ready)));
+      issue == ((req_valid && req_ready) || (rq_valid && rq_ready) || issue_flush));
+  a_flush_last :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_flush |-> issue && !rq_valid && !req_valid);
   a_retry_ready_with_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rq_ready |-> rq_valid);
   a_retry_before_new :
@@ -109,7 +116,7 @@ module bzd_lookup_chk
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> int'(llc_free) >= busy + 1);
   a_issue_retry_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (issue && !issue_retried) |-> int'(rq_free) >= busy_new + 1 && !rq_hold_new);
+      (issue && !issue_retried && !issue_flush) |-> int'(rq_free) >= busy_new + 1 && !rq_hold_new);
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank
     a_issue_write_room :
@@ -145,9 +152,10 @@ module bzd_lookup_chk
   assert property (@(posedge clk) disable iff (!rst_n) park_valid == (trace.valid && trace.parked));
   a_trace_decided :
   assert property (@(posedge clk) disable iff (!rst_n)
-      events.lookup == 2'(trace.valid && !trace.parked));
+      events.lookup == 2'(trace.valid && !trace.parked && !flush_step));
   a_trace_evict :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid[1] == trace.evict);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (flush_step ? alloc_valid[0] : alloc_valid[1]) == trace.evict);
   a_trace_fold :
   assert property (@(posedge clk) disable iff (!rst_n)
       trace.fold |-> !trace.evict && trace.valid && !trace.parked);
@@ -190,14 +198,23 @@ module bzd_lookup_chk
       int'(alloc_valid[0]) + int'(alloc_valid[1]) <= int'(free_count));
   a_alloc_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid[0] |-> alloc_request.kind == TRK_REQ && !alloc_request.region_lock
+      alloc_valid[0] && !flush_step |-> alloc_request.kind == TRK_REQ && !alloc_request.region_lock
       && alloc_request.addr == trace.req.addr && alloc_request.requester == trace.req.src
       && alloc_request.txn == trace.req.txn && alloc_request.set == trace.set);
   a_alloc_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid[0] |-> int'(alloc_request.count) == $countones(
+      alloc_valid[0] && !flush_step |-> int'(alloc_request.count) == $countones(
       alloc_request.pending_cores
   ));
+
+  // A flush step evicts with one eviction tracker and sends nothing of its own
+  a_flush_silent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_step |-> !trace.parked && !trace.fold && !alloc_valid[1] && !rsp_valid && !llc_valid
+      && !drop_valid && !plru_wr_valid && !snp_valid[0]);
+  a_flush_evict_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_step && alloc_valid[0] |-> alloc_request.kind inside {TRK_EVICT_BLOCK, TRK_EVICT_REGION});
 
   // Egress pushes never exceed the free counts sampled at issue
   int snp_pushes;
@@ -271,6 +288,7 @@ bind bzd_lookup bzd_lookup_chk u_bzd_lookup_chk (
     .wb_free(wb_free),
     .issue(issue),
     .issue_retried(issue_key.retried),
+    .issue_flush(vic.flush_take),
     .s3_valid(s3_valid),
     .array_s3_valid(arr.s3_valid),
     .s4_valid(s4.valid),

@@ -56,6 +56,7 @@ module bzd_lookup_commit
   logic [NUM_WAYS-1:0] sel_fold;
   logic alloc_req;
   logic alloc_evict;
+  logic flush_step;
   logic [PENDING_W-1:0] pending_count;
   logic [NUM_CORES-1:0] requester_bit;
   logic victim_region;
@@ -112,6 +113,7 @@ module bzd_lookup_commit
   // Tracker allocations, request then eviction
   assign alloc_req = s5.decided && s5.dec.need_tracker;
   assign alloc_evict = s5.decided && s5.evict;
+  assign flush_step = s5.key.flush;
 
   always_comb begin
     pending_count = '0;
@@ -136,6 +138,13 @@ module bzd_lookup_commit
     alloc_data[0].pending_cores = s5.dec.snoop_targets;
     alloc_data[0].count = pending_count;
     alloc_data[1] = evict_alloc;
+
+    // A flush step has no request, so its eviction takes the first slot
+    if (flush_step) begin
+      alloc_valid = {1'b0, alloc_evict};
+      alloc_data[0] = evict_alloc;
+      alloc_data[1] = '0;
+    end
   end
 
   // Park, or release the retry entry of a retried lookup
@@ -203,7 +212,7 @@ module bzd_lookup_commit
   // Events and the stale log
   always_comb begin
     events = '0;
-    events.lookup = 2'(s5.decided);
+    events.lookup = 2'(s5.decided && !flush_step);
     events.region_hit = 2'(s5.decided && s5.dec.region_hit);
     events.demotion = 2'(s5.decided && s5.dec.demotion);
     events.merge = 2'(s5.decided && s5.fold);
@@ -260,8 +269,8 @@ module bzd_lookup_commit
     bcast.victim_region = victim_region;
     bcast.req_tid = alloc_tid[0];
     bcast.req_gen = alloc_gen[0];
-    bcast.evict_tid = alloc_tid[1];
-    bcast.evict_gen = alloc_gen[1];
+    bcast.evict_tid = flush_step ? alloc_tid[0] : alloc_tid[1];
+    bcast.evict_gen = flush_step ? alloc_gen[0] : alloc_gen[1];
   end
 
 endmodule

@@ -42,6 +42,7 @@ module bzd_lookup_decide
     input logic [TRK_CNT_W-1:0] free_count,
     input logic [ALLOC_SLOTS-1:0][TRK_W-1:0] alloc_tid,
     input logic [ALLOC_SLOTS-1:0][GEN_W-1:0] alloc_gen,
+    input bzd_lkp_s5_t flush_s5,
     output bzd_lkp_s5_t s5
 );
 
@@ -337,9 +338,9 @@ module bzd_lookup_decide
     s5_next.touch_way = lkp_encode_way(touch_mask);
   end
 
-  // S5 register, with only the control bits under reset
+  // S5 register, with only the control bits under reset. A flush step has its own record.
   always_ff @(posedge clk) begin
-    s5 <= s5_next;
+    s5 <= s4.key.flush ? flush_s5 : s5_next;
     if (!rst_n) begin
       s5.valid   <= 1'b0;
       s5.decided <= 1'b0;

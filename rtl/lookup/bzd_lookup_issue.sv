@@ -24,6 +24,9 @@ module bzd_lookup_issue
     input logic [NUM_BANKS-1:0][WB_CNT_W-1:0] wb_free,
     input logic [IN_FLIGHT-1:0] flight,
     input logic [IN_FLIGHT-1:0] flight_new,
+    input logic flush_valid,
+    input logic [SET_W-1:0] flush_set,
+    output logic flush_take,
     output logic issue,
     output bzd_lkp_key_t issue_key,
     output logic s2_valid,
@@ -38,6 +41,7 @@ module bzd_lookup_issue
   logic hold;
   logic take_retry;
   logic take_new;
+  logic take_flush;
   bzd_req_t chosen;
   // Ingress has checked the home field, and the upper field is part of the tag
   /* verilator lint_off UNUSEDSIGNAL */
@@ -74,7 +78,12 @@ module bzd_lookup_issue
   assign take_new = !rq_valid && !hold && !rq_hold_new && rq_free > RQ_CNT_W'(busy_new);
   assign rq_ready = take_retry;
   assign req_ready = take_new;
-  assign issue = take_retry || (take_new && req_valid);
+
+  // Flush steps come last and never park, so they need no retry entry
+  assign take_flush = flush_valid && !rq_valid && !req_valid && !hold;
+  assign flush_take = take_flush;
+
+  assign issue = take_retry || (take_new && req_valid) || take_flush;
 
   // Map the address
   assign chosen = rq_valid ? rq_req : req;
@@ -88,6 +97,11 @@ module bzd_lookup_issue
     issue_key.set = map.set;
     issue_key.tag = map.tag;
     issue_key.rbi = map.rbi;
+    if (take_flush) begin
+      issue_key = '0;
+      issue_key.flush = 1'b1;
+      issue_key.set = flush_set;
+    end
   end
 
   // S2 register

@@ -9,6 +9,7 @@ package bzd_lookup_pkg;
 
   // Key of one lookup, fixed at issue
   typedef struct packed {
+    logic flush;
     logic retried;
     logic [RQ_W-1:0] rq_id;
     bzd_req_t req;

@@ -226,6 +226,13 @@ package bzd_pkg;
     logic [PENDING_W-1:0] count;
   } bzd_trk_alloc_t;
 
+  // Outcome of one flush walk step at S4
+  typedef enum logic [1:0] {
+    FLUSH_EVICTED = 2'd0,
+    FLUSH_EMPTY   = 2'd1,
+    FLUSH_RETRY   = 2'd2
+  } bzd_flush_result_e;
+
   // Decision table (S4): what the lookup found and what the protocol decides
   typedef enum logic [1:0] {
     HIT_NONE   = 2'd0,

@@ -44,17 +44,26 @@ module bzd_egress_llc
     input logic [BADDR_W-1:0] llc_rsp_addr,
     // verilator lint_on UNUSEDSIGNAL
 
-    output logic [WRITES_W-1:0] writes_pending
+    output logic [WRITES_W-1:0] writes_pending,
+
+    // Flush of a mode change
+    input logic flush_req,
+    output logic flush_sent,
+    output logic flush_done,
+    output logic writes_idle
 );
 
-  localparam int unsigned NUM_SOURCES = 3;
+  localparam int unsigned NUM_SOURCES = 4;
   localparam int unsigned SRC_DEC = 0;
   localparam int unsigned SRC_FOL = 1;
   localparam int unsigned SRC_WR = 2;
+  localparam int unsigned SRC_FLUSH = 3;
   localparam int unsigned DROP_CNT_W = $clog2(REQ_BUFS + 1);
 
   logic [NUM_SOURCES-1:0] src_valid;
   bzd_llc_cmd_t src_cmd[NUM_SOURCES];
+  logic flush_valid;
+  bzd_llc_cmd_t flush_cmd;
   logic [NUM_SOURCES-1:0] arb_req;
   logic [NUM_SOURCES-1:0] grant;
   logic hold_valid;
@@ -76,10 +85,20 @@ module bzd_egress_llc
   // verilator lint_on UNUSEDSIGNAL
   logic write_done;
 
-  assign src_valid = {buf_if.wr_valid, fol_valid, dec_valid};
+  // Offer the Flush only behind every other command and every WriteDone
+  assign writes_idle = writes_pending == '0;
+  assign flush_valid = flush_req && !dec_valid && !fol_valid && !buf_if.wr_valid && writes_idle;
+
+  always_comb begin
+    flush_cmd = '0;
+    flush_cmd.op = LLC_FLUSH;
+  end
+
+  assign src_valid = {flush_valid, buf_if.wr_valid, fol_valid, dec_valid};
   assign src_cmd[SRC_DEC] = dec_cmd;
   assign src_cmd[SRC_FOL] = fol_cmd;
   assign src_cmd[SRC_WR] = buf_if.wr_cmd;
+  assign src_cmd[SRC_FLUSH] = flush_cmd;
 
   // Hold the grant while the LLC bank stalls, so the payload stays put
   assign arb_req = hold_valid ? hold_grant : src_valid;
@@ -131,6 +150,7 @@ module bzd_egress_llc
   assign dec_pop = transfer && grant[SRC_DEC];
   assign fol_pop = transfer && grant[SRC_FOL];
   assign buf_if.wr_ready = transfer && grant[SRC_WR];
+  assign flush_sent = transfer && grant[SRC_FLUSH];
 
   // Free the buffer of a Write in the cycle after it leaves
   always_ff @(posedge clk) begin
@@ -172,6 +192,7 @@ module bzd_egress_llc
   // Count Writes that still wait for their WriteDone
   assign llc_rsp_ready = rst_n;
   assign write_done = llc_rsp_valid && llc_rsp_ready && (llc_rsp_op == LLCR_WRITE_DONE);
+  assign flush_done = llc_rsp_valid && llc_rsp_ready && (llc_rsp_op == LLCR_FLUSH_DONE);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -16,6 +16,7 @@ module bzd_protocol
     bzd_msg_if.sink pace,
     bzd_msg_if.sink err,
     bzd_buf_if.protocol buf_if,
+    bzd_drain_if.llc drain,
 
     // Snoop out
     output logic snp_out_valid,
@@ -102,8 +103,8 @@ module bzd_protocol
   // verilator lint_on UNUSEDSIGNAL
 
   // verilator lint_off UNUSEDSIGNAL
-  // Writes still waiting for their WriteDone. No unit reads the count yet, and the
-  // checker compares it with its own count from the LLC port.
+  // Writes still waiting for their WriteDone, which the checker compares with its own
+  // count from the LLC port
   logic [WRITES_W-1:0] llc_writes_pending;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -272,7 +273,11 @@ module bzd_protocol
       .llc_rsp_ready(llc_rsp_ready),
       .llc_rsp_op(llc_rsp_op),
       .llc_rsp_addr(llc_rsp_addr),
-      .writes_pending(llc_writes_pending)
+      .writes_pending(llc_writes_pending),
+      .flush_req(drain.flush_req),
+      .flush_sent(drain.flush_sent),
+      .flush_done(drain.flush_done),
+      .writes_idle(drain.writes_idle)
   );
 
   // Free decision slots for the issue hold

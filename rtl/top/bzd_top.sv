@@ -85,6 +85,7 @@ module bzd_top
   bzd_msg_if pace ();
   bzd_msg_if err ();
   bzd_apb_if apb ();
+  bzd_drain_if drain ();
   bzd_event_if ev_ingress ();
   bzd_event_if ev_array ();
   bzd_event_if ev_lookup ();
@@ -123,6 +124,7 @@ module bzd_top
       .ack(ack_bus),
       .buf_if(buf_if),
       .err(err),
+      .drain(drain),
       .ev(ev_ingress)
   );
 
@@ -171,6 +173,7 @@ module bzd_top
       .pace(pace),
       .err(err),
       .buf_if(buf_if),
+      .drain(drain),
       .snp_out_valid(snp_out_valid),
       .snp_out_head(snp_out_head),
       .snp_out_tail(snp_out_tail),
@@ -213,6 +216,7 @@ module bzd_top
       .rst_n(rst_n),
       .apb(apb),
       .ctl(ctl),
+      .drain(drain),
       .ev_ingress(ev_ingress),
       .ev_array(ev_array),
       .ev_lookup(ev_lookup),
