@@ -2,8 +2,8 @@ Register block
 ==============
 
 The register block (``bzd_csr``) is the APB4 completer of the slice. It holds
-the BackInv pacing interval and the interrupt enables, drives the mode to the
-other units, adds the event counts of the six units into the counters, and
+the BackInv pacing interval and the interrupt enables, runs the mode change
+and drives the applied mode to the other units, adds the event counts of the six units into the counters, and
 keeps the error log. The registers and their fields are listed in the
 interface specification, section "Registers".
 
@@ -17,18 +17,48 @@ takes effect at the end of its access phase. Byte strobes (``pstrb``) and
 protection (``pprot``) are ignored, and every write writes the whole register.
 A write to a read-only register has no effect and completes without an error.
 
-Mode writes
------------
+Mode changes
+------------
 
-The drain, flush and commit sequence is not built yet, so the slice always
-runs in the reset mode (region size 8, plain mapping, lazy merge on). A MODE
-write is not applied, and MODE keeps reading the active mode. A write to
-CONTROL has no effect, and STATUS never shows a drain or a flushed slice.
+``bzd_csr_mode`` runs the mode change. It holds two copies of the mode: the
+pending mode, which MODE reads, and the applied mode, which drives
+``ctl.rlog``, ``ctl.hash`` and ``ctl.lazy`` to every unit. Both reset to
+region size 8, plain mapping and lazy merge on. An accepted MODE write loads
+the pending mode and starts the sequence, and the commit copies it into the
+applied mode.
 
-A MODE write is refused with PSLVERR while the reset walk runs (STATUS bit 0)
-or when its region size field is above 4, which would be more than 16 blocks.
-A refused write counts in CNT_REFUSED and writes the error log with type 13,
-source 0 and address 0.
+============== ============================================= ===================
+State          Leaves when                                   STATUS
+============== ============================================= ===================
+run            a MODE write is accepted                      bits 1 and 2 clear
+drain          request in holds no request, no lookup is in  bit 1
+               S1 to S5, every tracker is free and the
+               retry queue is empty (the walk starts)
+walk           the flush walk reports done                   bit 1
+flush          the LLC port sends the Flush                  bit 1
+flush wait     FlushDone arrives                             bit 1
+flushed        CONTROL bit 0 is written as 1                 bit 2
+============== ============================================= ===================
+
+``ctl.req_stop`` is high in every state but run, and the ingress takes no new
+header flit while it is high. The drain knows that the ingress holds no
+request from ``drain.req_empty``, which is high when the request queue toward
+the pipeline is empty and no request buffer is in use. That also covers a PutM
+whose data flits are still arriving. ``ctl.pipe_empty`` comes from the lookup
+and ``ctl.idle`` from the tracker unit.
+
+In the flush state the block raises ``drain.flush_req`` while the walk is done,
+every tracker is free, the retry queue, the pipeline and every data buffer are
+empty and no Write waits for its WriteDone. The LLC port offers the Flush only
+when it has no other command to send, and then holds it until the LLC bank
+takes it. The walk itself is part of ``bzd_evict`` and is described in the
+eviction notes.
+
+A MODE write is refused with PSLVERR while the reset walk runs (STATUS bit 0),
+in every state but run, or when its region size field is above 4, which would
+be more than 16 blocks. A refused write counts in CNT_REFUSED and writes the
+error log with type 13, source 0 and address 0. A CONTROL write outside the
+flushed state is ignored without an error.
 
 Event counters
 --------------
@@ -76,3 +106,26 @@ A set bit stays set until you write 1 to it. When a record sets a bit in the
 same cycle as the write clears it, the bit stays set. ``irq`` is registered.
 It is high one cycle after any IRQ_STATUS bit is set together with its IRQ_EN
 bit, and it is low in reset.
+
+Mode change checker
+-------------------
+
+``bzd_csr_mode_chk`` is bound to ``bzd_csr`` and asserts the following.
+
+==================== ==========================================================
+Assertion group      Property
+==================== ==========================================================
+sequence             exactly one of run, mode change and flushed at a time,
+                     request in stopped in every state but run, and no header
+                     flit accepted while it is stopped
+start                a MODE write starts a sequence only in run after the reset
+                     walk, and the walk starts only on a drained slice
+Flush                sent once per sequence, and only when the walk is done,
+                     every tracker is free and the retry queue, the pipeline,
+                     the request path and every data buffer are empty and
+                     every Write has its WriteDone
+flushed              entered only on FlushDone, and the slice stays empty
+commit               a commit while flushed applies the pending mode and
+                     reopens request in, a commit at any other time changes
+                     nothing, and the applied mode changes at no other time
+==================== ==========================================================

@@ -1,9 +1,9 @@
 Eviction
 ========
 
-``bzd_evict`` serves three stages of the lookup and paces the BackInvs of
-region victims. Its S3, S4 and S5 logic is combinational. The pacer is the
-only state in the unit.
+``bzd_evict`` serves three stages of the lookup, paces the BackInvs of region
+victims and runs the flush walk of a mode change. Its S3, S4 and S5 logic is
+combinational. The pacer and the walk are the only state in the unit.
 
 Fold candidates (S3)
 --------------------
@@ -81,6 +81,42 @@ register (0 acts as 1). Several victims share the pacer, and each keeps its own
 interval. A stall at the port delays a victim's next BackInv but never brings
 two closer than N cycles. Reset clears every entry.
 
+Flush walk
+----------
+
+``bzd_evict_flush`` offers one flush step per cycle to the issue stage, where
+it comes after retried lookups and new requests. A step names one set. It
+starts when the register block pulses ``ctl.walk_start`` while request in is
+stopped, and it is taken only while the walk runs.
+
+The lookup decides each step at S4 (see the pipeline notes) and reports one of
+three outcomes to the walk a cycle later.
+
+============ ========================================= =========================
+Outcome      Meaning                                   Walk
+============ ========================================= =========================
+evicted      the lowest valid, unlocked way of the     walks the set again
+             set was evicted
+empty        the set holds no valid way                moves on
+retry        valid ways are left, but all are locked,  walks the set again
+             or no tracker is free
+============ ========================================= =========================
+
+The walk does not wait for a report before it offers the next set. A cursor
+moves up by one set per step taken, and a report of evicted or retry for a set
+below the cursor moves the cursor back to that set. Steps already in flight
+behind it repeat work that the new pass does again, which costs nothing but
+cycles. An empty directory is therefore walked at one set per cycle. The walk
+is done when the cursor has passed set 1,023 and every step has reported.
+Because nothing enters the directory while request in is stopped, a set that
+reported empty stays empty, and the last step of every set has reported empty
+when the walk ends.
+
+A flush eviction is built exactly like the eviction of a victim, with one
+eviction tracker and never a fold. Its tracker comes from the first allocation
+slot (``vic.bl_tid`` follows ``alloc_tid[0]`` for a flush step), because the
+step has no request of its own.
+
 Checker
 -------
 
@@ -104,3 +140,9 @@ pacer              every BackInv has one mask bit inside the captured blocks,
                    are the captured ones, the interval holds, and an entry is
                    free when a region victim is committed into it
 ================== ============================================================
+
+``bzd_evict_flush_chk`` is bound to ``bzd_evict_flush``. It records every set
+that reports empty and asserts that all 1,024 have when the walk ends, that a
+step is taken only while offered, that every report has a step in flight, that
+at most five steps are in flight, and that the cursor only steps up by one or
+goes back to a set that still held a way.

@@ -484,11 +484,13 @@ Offset Name          Access Fields
 0x000  ID            RO     0x425A4401
 0x004  PARAMS        RO     [7:0] cores-1 (127), [11:8] ways-1 (15), [15:12] log2 sets
                             (10), [23:16] trackers-1 (63), [31:24] retry entries-1 (31)
-0x008  STATUS        RO     [0] reset walk running, [1] drain running, [2] flushed,
-                            [3] idle (no tracker active, retry queue empty)
+0x008  STATUS        RO     [0] reset walk running, [1] mode change running (drain,
+                            flush walk or LLC flush), [2] flushed and waiting for the
+                            commit, [3] idle (no tracker active, retry queue empty)
 0x00C  MODE          RW     [2:0] log2 region size (0 to 4, reset 3), [4] hashed
-                            mapping (reset 0), [5] lazy merge (reset 1)
-0x010  CONTROL       WO     [0] commit a pending mode
+                            mapping (reset 0), [5] lazy merge (reset 1). Reads the
+                            last accepted write, which applies at the commit.
+0x010  CONTROL       WO     [0] commit the pending mode while flushed (reads 0)
 0x014  PACE          RW     [7:0] BackInv interval N of a region victim, cycles
                             (reset 8, 0 acts as 1)
 0x018  IRQ_EN        RW     [0] rejected, [1] stale, [2] corrected, [3] uncorrectable,
@@ -499,11 +501,13 @@ Offset Name          Access Fields
 0x024  ERR_ADDR_LO   RO     block address bits 31:0 of the first error
 0x028  ERR_ADDR_HI   RO     [9:0] block address bits 41:32
 0x02C  ERR_COUNT     RO     errors logged since the log was cleared (saturating)
-0x040  CNT_LOOKUP    RW     lookups decided (requests, retries included)
+0x040  CNT_LOOKUP    RW     lookups decided (requests, retries included, flush steps
+                            not counted)
 0x044  CNT_REGION    RW     decided requests, Puts included, that hit a region bit
 0x048  CNT_DEMOTE    RW     demotions
 0x04C  CNT_MERGE     RW     folds of a block entry into a region entry
-0x050  CNT_DIRINV    RW     Inv and BackInv messages sent for evictions and recovery
+0x050  CNT_DIRINV    RW     Inv and BackInv messages sent for evictions, flush
+                            evictions included, and recovery
 0x054  CNT_REJECT    RW     rejected messages
 0x058  CNT_STALE     RW     stale Puts, Upgrades and Gets
 0x05C  CNT_CORR      RW     corrected ECC errors
@@ -523,20 +527,67 @@ are logged like errors, but their class is disabled for the interrupt at reset.
 Modes
 -----
 
-A write to MODE while the slice is running starts a drain: request in stops,
-accepted requests complete, a flush walk evicts every valid way (with
-writebacks), every Write gets its WriteDone, a Flush is sent to the LLC bank and
-FlushDone is awaited. STATUS then shows flushed. Writing 1 to CONTROL bit 0
-applies the new mode and reopens request in. A write to MODE during the reset
-walk or while a drain runs is refused with PSLVERR, counted and logged (type 13).
-A write of a region size above 16 blocks is refused the same way.
+The mode (region size, hashed or plain mapping, lazy merge) that the slice
+applies is changed in two phases, so that no slice grants a block under the new
+mapping while another still tracks it under the old one. Each slice first
+drains and flushes itself and reports flushed. You then commit the new mode in
+every slice. Commit only after every slice shows flushed.
+
+A MODE write is accepted when the slice runs normally: the reset walk has
+ended, no mode change is running and the slice is not flushed and waiting for
+its commit, and the region size field is 4 or less. From the next cycle MODE
+reads the written value, STATUS bit 1 is set and the slice works through the
+steps below. It keeps the applied mode until the commit, for every lookup and
+for the addresses that it rebuilds from the directory.
+
+1. Drain. Request in stops accepting new messages (``req_in_ready`` stays low
+   for every header flit), and a message whose header was already accepted is
+   received to its tail. Every accepted request is decided, every tracker
+   retires and the retry queue empties. Response in and the LLC port keep
+   working throughout.
+2. Flush walk. The slice walks the sets from 0 to 1,023 and evicts every valid
+   entry exactly as a victim is evicted (see Evictions and folds): an Inv to
+   every sharer of a block entry in S, one BackInv to the owner of a block entry
+   in EM, and one paced BackInv per present block of a region entry, with
+   every WbData written to the LLC. A flush eviction never folds. The victim
+   of a step is the lowest valid way of the set that no tracker has locked.
+   When every remaining way of a set is locked, or no tracker is free, the set
+   is walked again later. Flush evictions are not lookups and do not count in
+   CNT_LOOKUP. Their Inv and BackInv messages count in CNT_DIRINV.
+3. LLC flush. When the walk has left every set empty, every tracker is idle,
+   the retry queue and the data buffers are empty and every Write has its
+   WriteDone, the slice sends one Flush command (``llc_req_op`` 3, every other
+   field 0) and waits for FlushDone.
+4. Flushed. STATUS bit 1 clears and bit 2 is set. Request in stays stopped.
+
+Writing 1 to CONTROL bit 0 while STATUS bit 2 is set applies the pending mode
+at the end of the write's access phase, clears STATUS bit 2 and reopens
+request in. A write to CONTROL at any other time, or with bit 0 clear, changes
+nothing and completes without an error.
+
+Requests that reach the slice after the commit are checked against the new
+mapping. One whose home is now another slice is answered with Error (wrong
+home, code 3), counted as rejected and logged (type 3), and its sender sends
+it again to the home of the new mapping. A Put answered this way has nothing
+left to write, because the flush took its data from the writeback buffer.
+
+A MODE write is refused with PSLVERR during the reset walk, from an accepted
+MODE write until the commit, and when its region size field is above 4. A
+refused write changes nothing, counts in CNT_REFUSED and is logged with type
+13, source 0 and address 0.
+
+A WbData or acknowledgement that arrives while request in is stopped is
+screened as at any other time, so stray messages are rejected and logged as
+usual. The Flush waits for a data buffer that such a message holds.
 
 Reset
 -----
 
 While ``rst_n`` is low, ``req_in_ready``, ``rsp_in_ready``, ``llc_rsp_ready``,
 ``snp_out_valid``, ``rsp_out_valid``, ``llc_req_valid`` and ``irq`` are low, and
-registers take their reset values. After reset the slice writes every set of
+registers take their reset values. A reset during a mode change ends it: the
+slice comes out of reset in the reset mode with no mode change running, and
+the pending mode is lost. After reset the slice writes every set of
 the array with invalid entries (256 cycles). ``req_in_ready`` stays low until
 that walk ends. Response in and the LLC response port accept from the first
 cycle after reset. Inbound flits are dropped until a flit with ``head``. Credit

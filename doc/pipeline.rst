@@ -14,15 +14,16 @@ Stages
 ============ =================================== ==========================================
 Stage        File                                Work
 ============ =================================== ==========================================
-S1 issue     ``bzd_lookup_issue.sv``             retry entry or new request, issue hold,
-                                                 address map, array read, tracker search
+S1 issue     ``bzd_lookup_issue.sv``             retry entry, new request or flush step,
+                                                 issue hold, address map, array read,
+                                                 tracker search
 S2 read      ``bzd_lookup_s3.sv``                lock and park capture
 S3 compare   ``bzd_lookup_s3.sv``                patch with the decision in S5, owner of
                                                  each way, lock and park capture, search
                                                  result, fold candidates
 S4 decide    ``bzd_lookup_bypass.sv``,           patch with the decision in S5, classify,
-             ``bzd_lookup_decide.sv``            decision table, conflict check, way
-                                                 choice, new entries
+             ``bzd_lookup_decide.sv``,           decision table, conflict check, way
+             ``bzd_lookup_flush.sv``             choice, new entries, flush step
 S5 commit    ``bzd_lookup_commit.sv``            write record, pseudo-LRU, tracker
                                                  allocation, park, messages, events, trace
 ============ =================================== ==========================================
@@ -43,7 +44,8 @@ leaves open are decided as follows:
 Issue
 -----
 
-S1 takes the oldest ready retry entry if there is one, else a new request. With
+S1 takes the oldest ready retry entry if there is one, else a new request,
+else a flush step of the walk. With
 ``n`` lookups in S2 to S5, S1 issues nothing while the array runs its reset walk,
 or when any of these is true:
 
@@ -54,6 +56,32 @@ or when any of these is true:
 A new request also needs more free retry entries than there are new requests
 in S2 to S5, and it waits while the tracker unit asserts ``rq_hold_new``. A
 retried lookup never needs a new entry, because it parks again into its own.
+A flush step never parks, so it needs none either.
+
+Flush steps
+-----------
+
+A flush step carries no request. Its key has the ``flush`` bit set, the set
+named by the walk, and a zero tag and request. It reads the set and runs the
+search like any lookup, and it passes S2 and S3 unchanged. At S4
+``bzd_lookup_flush`` decides it beside the normal decision, and the S5
+register takes its record instead of the normal one. The step ignores the
+search result, the captured matches and the decision table.
+
+The step takes the lowest way of the bypassed view that is valid, carries no
+uncorrectable error and is neither locked by the search nor locked or evicted
+by the decision in S5. It needs one tracker, and it reports retry when
+``free_count``, less the allocations of the decision in S5, is zero. An
+evicted way is written as all zeros through the new-way slot, so the younger
+steps of the same set see it as invalid through the normal bypass, and the
+eviction tracker is allocated in slot 0. The step writes no pseudo-LRU state
+and sends no message of its own. The eviction's Inv or BackInv goes out as
+for any victim, and a region victim goes to the pacer. The decision counts no
+lookup.
+
+The outcome (evicted, empty or retry) is registered and reported to the walk
+in ``bzd_evict`` one cycle after S4. ``ctl.pipe_empty`` is high when nothing
+issues and no lookup is in S2 to S5, which the drain of a mode change needs.
 
 Bypass
 ------
@@ -98,7 +126,7 @@ allocations to the same set. A park holds back only new requests. A retried
 lookup is older than any request that parks ahead of it, and its own search
 already reports older retry entries.
 
-At S4 a lookup parks on the first of: a block lock, a region lock or an older
+At S4 a request lookup parks on the first of: a block lock, a region lock or an older
 retry entry from the search, a captured match, a match with the decision in S5,
 no way for a new entry (``WAIT_SET``), and too few trackers (``WAIT_FREE``).
 
@@ -146,6 +174,9 @@ lookups in flight from the issue handshakes alone and asserts the following:
   region,
 * the trace follows the issued request by four cycles and agrees with the
   parks, allocations, messages and events of S5,
+* a flush step issues only when no retry entry or request is offered, and at
+  S5 it never parks, counts no lookup, sends nothing of its own and allocates
+  only an eviction tracker, in slot 0,
 * the messages and write records pushed at S5 never exceed the free counts
   sampled at issue, less the pushes of the older lookups.
 
@@ -157,8 +188,9 @@ Recovery (invalidation of the way and the recovery BackInv) is not built, so a
 block that such a way tracks is seen as untracked and a request for it can
 create a second entry.
 
-Internal operations (flush steps and scrubs) do not issue into S1, because no
-interface carries them to the lookup yet.
+A flush step leaves a way with an uncorrectable error in place, because
+recovery is not built. Such a way keeps its contents across the mode change
+and never matches.
 
 The pipeline assumes that the retry-queue search of a retried lookup reports
 every older entry for the block or region, including entries that are in the

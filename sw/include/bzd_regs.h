@@ -49,7 +49,7 @@
 #define BZD_PARAMS_RETRY_MASK     0xFF000000u
 #define BZD_PARAMS_RESET          0x1F3FAF7Fu
 
-/* STATUS */
+/* STATUS, where DRAIN covers the whole mode change and FLUSHED waits for the commit */
 #define BZD_STATUS_INIT_SHIFT    0u
 #define BZD_STATUS_INIT_MASK     0x00000001u
 #define BZD_STATUS_DRAIN_SHIFT   1u
@@ -59,7 +59,7 @@
 #define BZD_STATUS_IDLE_SHIFT    3u
 #define BZD_STATUS_IDLE_MASK     0x00000008u
 
-/* MODE */
+/* MODE, which reads the pending mode until the commit applies it */
 #define BZD_MODE_RLOG_SHIFT 0u
 #define BZD_MODE_RLOG_MASK  0x00000007u
 #define BZD_MODE_RLOG_MAX   4u
@@ -69,7 +69,7 @@
 #define BZD_MODE_LAZY_MASK  0x00000020u
 #define BZD_MODE_RESET      0x00000023u
 
-/* CONTROL */
+/* CONTROL, where COMMIT applies the pending mode only while STATUS shows FLUSHED */
 #define BZD_CONTROL_COMMIT_SHIFT 0u
 #define BZD_CONTROL_COMMIT_MASK  0x00000001u
 #define BZD_CONTROL_RESET        0x00000000u
