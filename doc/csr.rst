@@ -32,7 +32,7 @@ State          Leaves when                                   STATUS
 ============== ============================================= ===================
 run            a MODE write is accepted                      bits 1 and 2 clear
 drain          request in holds no request, no lookup is in  bit 1
-               S1 to S5, every tracker is free and the
+               S2 to S5, every tracker is free and the
                retry queue is empty (the walk starts)
 walk           the flush walk reports done                   bit 1
 flush          the LLC port sends the Flush                  bit 1

@@ -80,8 +80,11 @@ for any victim, and a region victim goes to the pacer. The decision counts no
 lookup.
 
 The outcome (evicted, empty or retry) is registered and reported to the walk
-in ``bzd_evict`` one cycle after S4. ``ctl.pipe_empty`` is high when nothing
-issues and no lookup is in S2 to S5, which the drain of a mode change needs.
+in ``bzd_evict`` one cycle after S4. ``ctl.pipe_empty`` is high when no lookup
+is in S2 to S5, which the drain of a mode change needs. It leaves out S1,
+because nothing issues once request in, the retry queue and the walk are
+empty, and because the LLC Flush request would otherwise depend on the issue
+hold.
 
 Bypass
 ------

@@ -320,7 +320,8 @@ module bzd_lookup
   assign vic.bl_tid = s5.key.flush ? alloc_tid[0] : alloc_tid[1];
   assign vic.bl_gen = s5.key.flush ? alloc_gen[0] : alloc_gen[1];
 
-  // Nothing in S1 to S5, for the drain
-  assign ctl.pipe_empty = !issue && flight == '0;
+  // Nothing in S2 to S5, for the drain. Issue is left out to keep the hold logic off the
+  // LLC Flush request, and nothing issues once request in and the retry queue are empty.
+  assign ctl.pipe_empty = flight == '0;
 
 endmodule
