@@ -922,18 +922,8 @@ bool Env::inject_hostile_response(int kind, int core) {
 
 // Reset with the link partners
 
-void Mesh::clear() {
-  events_ = decltype(events_)();
-  channel_time_.clear();
-  request_port.clear();
-  response_port.clear();
-}
-
 void LlcBank::reset() {
-  pending_ = decltype(pending_)();
-  block_time_.clear();
-  responses_.clear();
-  writes_outstanding_ = 0;
+  reset_bank();
   last_time_ = 0;
 }
 

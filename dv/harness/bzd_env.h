@@ -67,7 +67,6 @@ class Mesh {
   explicit Mesh(Env& env) : env_(env) {}
   void send(Channel channel, const Message& msg, int latency_override = -1);
   void deliver(uint64_t now);
-  void clear();
   int latency(Channel channel, int src, int dst);
 
   // Drop every message in flight, as a reset of the links does
