@@ -12,6 +12,7 @@
 
 #include "bzd_env.h"
 #include "bzd_races.h"
+#include "bzd_reg_cases.h"
 #include "bzd_regs.h"
 #include "verilated.h"
 
@@ -646,6 +647,7 @@ std::vector<TestCase> tests() {
       {"throughput", throughput},
   };
   for (const auto& race : race_tests()) list.push_back({race.name, race.run});
+  for (const auto& test : register_tests()) list.push_back({test.name, test.run});
   return list;
 }
 
@@ -662,6 +664,7 @@ const std::map<std::string, std::vector<std::string>>& groups() {
                  "race_locked_set"}},
       {"races16", {"race_full_region16"}},
       {"storm", {"storm_set", "storm_bank"}},
+      {"registers", {"response_in_rejects", "response_in_framing", "register_map"}},
   };
   return table;
 }

@@ -1,7 +1,7 @@
 # Top-level tests against the reference model
 
 TOP_HARNESS_CPP := dv/model/bzd_ref_model.cpp dv/harness/bzd_env.cpp dv/harness/bzd_cache.cpp \
-  dv/harness/bzd_tests.cpp dv/harness/bzd_races.cpp
+  dv/harness/bzd_tests.cpp dv/harness/bzd_races.cpp dv/harness/bzd_reg_cases.cpp
 TOP_HARNESS_SOURCES := -f rtl/bzd_sim.f -f rtl/bzd.f -f rtl/bzd_chk.f dv/harness/bzd_trace_mon.sv
 
 # Compile the generated design without optimization. It builds in about three minutes on two jobs, and the
@@ -20,7 +20,8 @@ top_random_ARGS := +test=random
 top_random_SEEDS := 1 2 3 4
 
 # Groups that run the harness of top_random, to avoid building the design once per group
-TOP_SHARED_TESTS := top_directed top_perf top_throughput top_modes top_quiet top_races top_races16 top_storm
+TOP_SHARED_TESTS := top_directed top_perf top_throughput top_modes top_quiet top_races top_races16 top_storm \
+  top_registers
 TESTS += $(TOP_SHARED_TESTS)
 
 top_directed_ARGS := +test=directed
@@ -35,6 +36,9 @@ top_races_ARGS := +test=races
 top_races_SEEDS := 1 2
 top_races16_ARGS := +test=races16
 top_storm_ARGS := +test=storm
+
+# Rejected responses, the register map and a refused mode write
+top_registers_ARGS := +test=registers
 
 define top_shared_rule
 $(BUILD)/test/$(1)/$(2)/results: $(BUILD)/test/top_random/$(2)/results FORCE
