@@ -598,6 +598,7 @@ module tb_bzd_tracker;
 
   `include "tb_bzd_tracker_directed.svh"
   `include "tb_bzd_tracker_random.svh"
+  `include "tb_bzd_tracker_fields.svh"
 
   // Run the selected test and report
   initial begin
@@ -616,6 +617,7 @@ module tb_bzd_tracker;
     if (test_name == "directed" || test_name == "all") run_directed();
     if (test_name == "all") apply_reset(3, 1);
     if (test_name == "random" || test_name == "all") run_random();
+    if (test_name == "fields") run_field_cases();
     repeat (4) @(negedge clk);
     errors += model.errors;
     $display("tracker testbench: %0d model checks, %0d directed checks, %0d errors", model.checks,

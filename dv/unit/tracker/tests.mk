@@ -14,3 +14,12 @@ tracker_unit_SOURCES := $(TRACKER_TB_RTL) dv/unit/tracker/bzd_tracker_ref.sv dv/
 tracker_unit_FLAGS := +incdir+dv/unit/tracker
 tracker_unit_ARGS := +test=all +cycles=40000
 tracker_unit_SEEDS := 1 2 3
+
+# Acknowledgements whose unused fields are not zero
+TESTS += tracker_fields
+
+tracker_fields_TOP := tb_bzd_tracker
+tracker_fields_SOURCES := $(tracker_unit_SOURCES)
+tracker_fields_FLAGS := $(tracker_unit_FLAGS)
+tracker_fields_ARGS := +test=fields
+tracker_fields_SEEDS := 1
