@@ -19,32 +19,44 @@ Command                                       What it does
 ``make mutants``                              runs every row and compares the results with the
                                               status column
 ``make mutants MUTANT_UNITS="tracker csr"``   runs the rows of the named units only
+``make mutants-ci``                           runs the rows of the CI units after ``make test``,
+                                              one row per core
 ``make mutants-check``                        applies and lints every row without running a test
 ``dv/mutants/run m07 m12``                    runs the named rows
 ``dv/mutants/run --summary``                  prints the last results against the table again
 ``dv/mutants/run --record``                   writes the last results into the status column
 ============================================  ===================================================
 
-=====================  ========  ==============================================================
-Variable               Default   Meaning
-=====================  ========  ==============================================================
-``MUTANT_JOBS``        1         rows run at once
-``MUTANT_LINT_JOBS``   4         rows linted at once by ``make mutants-check``
-``MUTANT_MAKE_JOBS``   2         ``-j`` of the test's make in each copy
-``MUTANT_TIMEOUT``     7200      seconds of wall-clock time for the test of one row
-``TEST_TIMEOUT``       900       seconds for each build and each seed, as for ``make test``
-=====================  ========  ==============================================================
+=======================  ==========  ============================================================
+Variable                 Default     Meaning
+=======================  ==========  ============================================================
+``MUTANT_JOBS``          1           rows run at once by ``make mutants``
+``MUTANT_CI_JOBS``       ``nproc``   rows run at once by ``make mutants-ci``
+``MUTANT_LINT_JOBS``     4           rows linted at once by ``make mutants-check``
+``MUTANT_MAKE_JOBS``     2           ``-j`` of the test's make in each copy (1 in CI)
+``BUILD_JOBS``           1           build jobs of each simulation build in a copy
+``MUTANT_TIMEOUT``       7200        seconds of wall-clock time for the test of one row
+``MUTANT_KEEP_BUILDS``   0           1 keeps the compiled simulations of finished rows
+``TEST_TIMEOUT``         900         seconds for each build and each seed, as for ``make test``
+=======================  ==========  ============================================================
 
 For one row, the runner copies the tracked and untracked files of the working
 tree, without ignored files, to ``build/mutants/ID/``. It finds the row's old
 text in the copy, at the recorded line or else at the nearest line with the
 same text, and replaces that line with the new text. It then lints the copy
-with Verilator and runs ``make test-TEST`` in it, which runs every seed of the
-test under both simulators.
+with Verilator and runs every seed of the test under the simulator. Only when
+all of them pass does it run the seeds under Verilator as well. The first seed
+that fails stops the row, since one failing seed under either simulator kills
+it. A seed counts as failing only when the test reported the failure
+(``TEST FAILED`` or a failed assertion), so a copy that the simulator cannot
+compile is never taken for a caught fault. The runner then deletes the
+compiled simulations and keeps the logs.
 
-Before any row, each test that the rows name runs once unmutated in
-``build/mutants/baseline-TEST/``. A test that fails there would kill every
-mutant, so its rows are reported as untested and the target fails.
+Before any row, each test that the rows name is judged unmutated. ``make
+mutants`` runs it in ``build/mutants/baseline-TEST/``. ``make mutants-ci``
+reads the results that ``make test`` left in ``build/test/`` instead, and runs
+a test there only if it has no result. A test that fails unmutated would kill
+every mutant, so its rows are reported as untested.
 
 =============  ==============================================================================
 Result         Meaning
@@ -56,23 +68,42 @@ timeout        a build or seed ran past ``TEST_TIMEOUT``, or the row ran past
                ``MUTANT_TIMEOUT``. This is not a kill.
 no-build       the lint or a build of the test failed. This is not a kill, and the row
                leaves the table.
+error          a seed stopped without a test verdict, for example in a crash
 line-gone      the old text is no longer in the file, and the row leaves the table
 untested       the test fails without the mutant
 =============  ==============================================================================
 
-``make mutants`` prints each result as it arrives and then one line per row
-with its status and its new result. It fails when a row whose status is killed
-is not killed now, or when a row could not run. Rows whose status is
-equivalent or waived are not run. Each row keeps its logs in
-``build/mutants/`` (``ID.log``, ``ID.lint.log`` and the test logs under
-``ID/build/test/``).
+Both targets print each result as it arrives, then one line per row with its
+status, its time and its new result, the totals, and ``MUTANTS PASSED`` or
+``MUTANTS FAILED``. They fail when a row survives (a row that was killed
+before is named as such), or when a row is untested, no-build, timeout, error,
+line-gone or was not run. Rows whose status is equivalent or waived are not
+run. Each row keeps its logs in ``build/mutants/`` (``ID.log``,
+``ID.lint.log`` and the test logs under ``ID/build/test/``).
+
+In CI
+-----
+
+CI runs ``make mutants-ci`` after ``make test``. It takes the rows of the units
+in ``MUTANT_CI_UNITS`` in ``dv/mutants/mutants.mk``. A unit is added there in
+the change in which its own tests first pass, and every unit is listed today.
+Rows run one per core with one make job and one build job each, the rows of
+top-level tests first because their builds take longest.
+
+The rows measured below took 1,362 s of row time in the current table, and
+the longest row (``m12``, a survivor that runs both simulators) took 434 s.
+Both figures were taken with two rows at once on a machine shared with other
+work. On 8 cores with the machine free, ``make mutants-ci`` is therefore
+estimated at about 8 minutes, bounded by the longest row, which is within the
+20 minutes that the CI budget leaves for the mutants.
 
 The table
 ---------
 
-The table is tab-separated. Lines that begin with ``#`` are comments, and each
+The table is tab-separated. Lines that begin with ``#`` are comments. Each
 draw adds one ``# draw`` line with its seed, its rows, the number of eligible
-lines and a digest of the unit sources that it read.
+lines and a digest of the unit sources that it read, and each row that leaves
+the table is noted in a ``# removed`` line with its reason.
 
 ===========  ===================================================================
 Column       Contents
@@ -83,19 +114,21 @@ file, line   the mutated line as drawn
 class        ``control`` or ``datapath``
 operator     the operator that made the fault
 old, new     the line before and after, without its indentation
-test         the test that should catch the fault
+test         the test that catches the fault
 status       ``not run``, ``killed``, ``survived``, ``timeout``, ``equivalent`` or
              ``waived``
-note         the proof of an equivalent row, or the reason for a waiver
+note         the earlier test of a row that needed a new one, the proof of an
+             equivalent row, or the reason for a waiver
 ===========  ===================================================================
 
 The table is committed before its rows are run. After a run you copy the
 results into the status column with ``dv/mutants/run --record`` and commit the
 table. A row leaves the table only when it no longer builds or its line is
-gone. A survivor gets a new test that kills it, or is proved equivalent to the
-original RTL with eqy or mcy, in which case its status becomes equivalent and
-the note names the proof. At most two rows may be waived, each with its reason
-in the note.
+gone, and ``--record`` removes it then. A survivor gets a new test that kills
+it, in which case the test column names the new test and the note keeps the
+old one, or it is proved equivalent to the original RTL with eqy or mcy, in
+which case its status becomes equivalent and the note names the proof. At most
+two rows may be waived, each with its reason in the note.
 
 How rows are drawn
 ------------------
@@ -130,11 +163,29 @@ possible fault. These are shuffled with the random source
 and ``bzd_proto_decide``, ``top_modes`` for mode lines of the register block,
 and ``top_random`` for the rest.
 
-A later draw only adds rows. You run it with a new seed and the number of
-rows, for example ``dv/mutants/draw --seed brazos-dir-mutants-2 --count 4``.
-It skips every line already in the table and numbers its rows after the last
-id. To repeat a draw, you run it with its seed, ``--dry-run`` and ``--table``
-naming an empty file, on sources with the recorded digest.
+Later draws
+-----------
+
+A later draw only adds rows, from the current sources, and never changes a row
+already in the table. It skips every line already in the table, numbers its
+rows after the highest id ever given, and refuses to run while a row's line is
+gone. After a change that removes lines, you run the rows, record them so that
+the line-gone rows leave the table, and then fill the table back to 30 rows
+with a new seed:
+
+.. code-block:: sh
+
+   dv/mutants/run
+   dv/mutants/run --record
+   dv/mutants/draw --seed brazos-dir-mutants-2 --fill 30
+
+With ``--fill 30``, the draw works out the shares of a 30-row table on the
+current sources, half of them control, and draws only what each unit and class
+lacks against the rows still in the table. ``--count N`` adds N rows shared as
+a draw of their own instead. You commit the table with its new rows before
+you run them. To repeat a draw, you run it with its seed, ``--dry-run`` and
+``--table`` naming a copy of the table as it was before that draw, on sources
+with the recorded digest.
 
 Operators
 ---------
@@ -163,9 +214,7 @@ Results
 -------
 
 The first draw used the seed ``brazos-dir-mutants-1`` on 1,807 eligible lines
-(sources digest ``01f690246723``) and gave rows ``m01`` to ``m30``. Every row
-applies to a copy of the tree and passes the lint. No row has been run against
-its test yet, so every status reads not run.
+(sources digest ``01f690246723``) and gave rows ``m01`` to ``m30``.
 
 =========  ==============  =============  ======  ============
 Unit       Eligible lines  Control lines  Rows    Control rows
@@ -180,5 +229,83 @@ csr        145             38             2       1
 total      1,807           588            30      15
 =========  ==============  =============  ======  ============
 
-Fifteen rows name ``lookup_unit``, six ``tracker_unit`` and nine
-``top_random``.
+Every row was run against the design and tests of commit ``4ea31d6``. The
+three named tests passed unmutated under both simulators. The rows ran two at
+once with one make job and one build job each, on a machine shared with other
+work, and took 3,498 s of row time and 1,808 s of wall-clock time. A killed
+row took 13 to 160 s (19 s typical), and a survivor, which runs both
+simulators, 305 to 434 s. Twenty-two rows were killed and eight survived.
+
+The survivors were then handled as follows. The new tests are directed tests
+written from the interface specification, and each new row was run again
+against its new test on the same sources, where it was killed by the
+simulator in 13 to 82 s.
+
+=====  ===================  =========================================================
+Row    Test                 What was done
+=====  ===================  =========================================================
+m02    top_registers        Rejected response-in messages are logged with their own
+                            address after a FwdData has been gathered
+                            (``response_in_rejects``).
+m03    top_registers        A flit without ``head`` after a complete message must be
+                            read as a malformed header and logged
+                            (``response_in_framing``).
+m04    top_registers        A reserved opcode on response in is logged as type 1 and
+                            a wrong class as type 2 (``response_in_rejects``).
+m30    top_registers        Register writes that are not refused must not count or
+                            log a refusal (``register_map``).
+m21    tracker_fields       A region victim must ignore the mask of a WbData, and a
+                            forward the mask of its FwdAck, FwdData and CompAck.
+m18    waived               Only the reset value of the GrantM core register
+                            changes, and that register is loaded in the cycle that
+                            raises the message's valid.
+m23    waived               Only the reset value of the LLC arbiter's hold flag
+                            changes, and every LLC source is empty in the first
+                            cycle after reset.
+m12    survivor             Only the tracker and generation of a ``WAIT_NONE`` park
+                            condition change, and nothing reads them. No eqy or mcy
+                            proof exists yet, so the row fails the targets.
+=====  ===================  =========================================================
+
+An eqy proof of ``m18`` was tried on the follow-up module behind a wrapper that
+shows each payload only with its valid. Its partitioning step had not finished
+after 10 minutes on the 64-tracker arrays. Such reset-value rows also need the
+state after reset as the starting point, which eqy does not assume.
+
+=====  ========  ========  ============  ===============  =======================
+Row    Unit      Class     Operator      Result           Test that catches it
+=====  ========  ========  ============  ===============  =======================
+m01    ingress   control   invert-if     killed           top_random
+m02    ingress   datapath  swap-arms     killed           top_registers
+m03    ingress   control   swap-arms     killed           top_registers
+m04    ingress   datapath  next-enum     killed           top_registers
+m05    ingress   control   and-to-or     killed           top_random
+m06    dirarray  control   stuck-valid   killed           lookup_unit
+m07    dirarray  datapath  invert-if     killed           lookup_unit
+m08    dirarray  datapath  eq-to-ne      killed           lookup_unit
+m09    lookup    datapath  invert-if     killed           lookup_unit
+m10    lookup    control   stuck-valid   killed           lookup_unit
+m11    lookup    datapath  const-flip    killed           lookup_unit
+m12    lookup    control   const-flip    survived         none
+m13    lookup    control   const-flip    killed           lookup_unit
+m14    lookup    datapath  next-enum     killed           lookup_unit
+m15    lookup    control   const-flip    killed           lookup_unit
+m16    lookup    datapath  const-flip    killed           lookup_unit
+m17    tracker   datapath  next-enum     killed           tracker_unit
+m18    tracker   datapath  const-flip    waived           none
+m19    tracker   control   const-flip    killed           tracker_unit
+m20    tracker   datapath  swap-arms     killed           tracker_unit
+m21    tracker   control   const-flip    killed           tracker_fields
+m22    tracker   control   or-to-and     killed           tracker_unit
+m23    protocol  control   const-flip    waived           none
+m24    protocol  control   and-to-or     killed           top_random
+m25    protocol  datapath  next-enum     killed           lookup_unit
+m26    protocol  datapath  next-enum     killed           lookup_unit
+m27    evict     datapath  drop-not      killed           lookup_unit
+m28    evict     control   const-flip    killed           lookup_unit
+m29    csr       datapath  and-to-or     killed           top_random
+m30    csr       control   and-to-or     killed           top_registers
+=====  ========  ========  ============  ===============  =======================
+
+``make mutants-ci`` was not run after ``make test`` on 8 cores here, so its
+time above is an estimate from the row times.
