@@ -84,18 +84,22 @@ run. Each row keeps its logs in ``build/mutants/`` (``ID.log``,
 In CI
 -----
 
-CI runs ``make mutants-ci`` after ``make test``. It takes the rows of the units
+``make mutants-ci`` is the CI step for the mutants and runs after ``make test``. It
+takes the rows of the units
 in ``MUTANT_CI_UNITS`` in ``dv/mutants/mutants.mk``. A unit is added there in
 the change in which its own tests first pass, and every unit is listed today.
 Rows run one per core with one make job and one build job each, the rows of
 top-level tests first because their builds take longest.
 
-The rows measured below took 1,362 s of row time in the current table, and
-the longest row (``m12``, a survivor that runs both simulators) took 434 s.
-Both figures were taken with two rows at once on a machine shared with other
-work. On 8 cores with the machine free, ``make mutants-ci`` is therefore
-estimated at about 8 minutes, bounded by the longest row, which is within the
-20 minutes that the CI budget leaves for the mutants.
+The rows were run as ``make mutants-ci`` runs them, with every unit, one make
+job and one build job per row, and the unmutated results of the named tests
+taken from earlier runs instead of ``make test``. With two rows at once on a
+machine shared with other work, they took 931 s of row time and 521 s of
+wall-clock time. The longest row was ``m12`` (285 s), a survivor that runs
+both simulators, and a killed row took 11 to 97 s. On 8 cores with the machine
+free, ``make mutants-ci`` is therefore estimated at about 5 minutes, bounded
+by the longest row, which is within the 20 minutes that the CI budget leaves
+for the mutants.
 
 The table
 ---------
@@ -233,7 +237,7 @@ Every row was run against the design and tests of commit ``4ea31d6``. The
 three named tests passed unmutated under both simulators. The rows ran two at
 once with one make job and one build job each, on a machine shared with other
 work, and took 3,498 s of row time and 1,808 s of wall-clock time. A killed
-row took 13 to 160 s (19 s typical), and a survivor, which runs both
+row took 13 to 160 s (18 s median), and a survivor, which runs both
 simulators, 305 to 434 s. Twenty-two rows were killed and eight survived.
 
 The survivors were then handled as follows. The new tests are directed tests
@@ -307,5 +311,5 @@ m29    csr       datapath  and-to-or     killed           top_random
 m30    csr       control   and-to-or     killed           top_registers
 =====  ========  ========  ============  ===============  =======================
 
-``make mutants-ci`` was not run after ``make test`` on 8 cores here, so its
-time above is an estimate from the row times.
+``make mutants-ci`` itself was not run after ``make test`` on 8 cores, so its
+time above is an estimate from these row times.
