@@ -84,10 +84,10 @@ run. Each row keeps its logs in ``build/mutants/`` (``ID.log``,
 In CI
 -----
 
-``make mutants-ci`` is the CI step for the mutants and runs after ``make test``. It
-takes the rows of the units
-in ``MUTANT_CI_UNITS`` in ``dv/mutants/mutants.mk``. A unit is added there in
-the change in which its own tests first pass, and every unit is listed today.
+``make mutants-ci`` is the CI step for the mutants and runs after ``make
+test``. It takes the rows of the units in ``MUTANT_CI_UNITS`` in
+``dv/mutants/mutants.mk``. A unit is added there in the change in which its
+own tests first pass, and every unit is listed today.
 Rows run one per core with one make job and one build job each, the rows of
 top-level tests first because their builds take longest.
 
