@@ -277,6 +277,17 @@ of the transaction. The generation of a tracker increases by one (modulo 256)
 at every allocation. Data carries the tracker and generation of its ReadSend or
 forward, and the requester's CompAck echoes tracker, generation and address.
 
+One tracker id can be allocated again two cycles after its previous allocation
+at the earliest. A CompAck can be screened in the cycle after the decision, the
+tracker retires in that cycle, and the decision of the next cycle can take its
+id. A generation can therefore recur 512 cycles after its previous use began.
+Screening tells the uses of a tracker apart only if every acknowledgement
+(InvAck, FwdAck, FwdData, WbData and CompAck) is screened no later than 511
+cycles after the snoop or grant that it answers left the slice. The mesh and
+the cores must return acknowledgements within this bound. The slice screens an
+acknowledgement in the cycle after response in takes its last flit, or later
+while earlier messages wait ahead of it.
+
 Snoops and acknowledgements
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -284,6 +295,13 @@ Every snoop is answered by exactly one acknowledgement from its target, which
 echoes tracker, generation, address and mask and comes after any data that the
 snoop causes. The acknowledgement of Inv and BackInv is InvAck, that of FwdGetS
 and FwdGetM is FwdAck.
+
+A region victim checks block by block that the owner answers a BackInv that
+has left the slice. The owner's InvAck or WbData for a block is accepted only
+when response in takes its last flit in a cycle after the one in which that
+block's BackInv was valid on snoop out. One that comes earlier cannot answer the
+BackInv, so it is rejected as not expected (type 6), and the tracker still
+awaits the answer.
 
 A request tracker awaits one acknowledgement per snoop it sent and the
 requester's CompAck. The CompAck may arrive before, between or after the
@@ -395,7 +413,8 @@ follows.
   transaction sends comes after the write. The LLC bank executes commands for
   one block in order.
 * A tracker id can be reused as soon as it retires. Acknowledgements of an
-  earlier use are told apart by the generation and rejected.
+  earlier use are told apart by the generation and rejected, provided they
+  keep to the delay bound under "Tracker id and generation".
 
 Rejected and stale messages
 ---------------------------
@@ -422,8 +441,9 @@ Mode write while busy             APB         PSLVERR                           
 An acknowledgement (InvAck, FwdAck, CompAck) or data message (FwdData, WbData)
 is accepted only when its tracker is active, its generation and address match,
 and its source is awaited: a snooped core that has not yet answered, the
-recorded owner for a region victim with the block's bit still pending, or the
-requester for a CompAck not yet received. WbData is accepted only by an
+recorded owner for a region victim with the block's bit still pending and its
+BackInv sent (see "Snoops and acknowledgements"), or the requester for a
+CompAck not yet received. WbData is accepted only by an
 eviction or recovery tracker, never by a request tracker. InvAck is accepted
 only for an Inv or BackInv and must echo its mask, and FwdAck and FwdData only
 for a forward. Anything else is rejected. An
@@ -552,11 +572,11 @@ Item                             Value
 ================================ ======================================================
 Lookup                           5 cycles, from issue (S1) to decision (S5)
 Request to first outbound flit   at most 8 cycles from the cycle request in accepts a
-                                 one-flit request to the cycle its first message is
-                                 valid on a free port
-Throughput                       one request per cycle for conflict-free traffic while
-                                 the average tracker occupancy is under 64 cycles, 64
-                                 divided by the occupancy above that
+                                 one-flit request that meets no hold to the cycle its
+                                 first message is valid on a free port
+Throughput                       min(1, 64 / occupancy) requests per cycle for
+                                 conflict-free traffic, so one per cycle up to an
+                                 average occupancy of 64 cycles
 Storm                            every accepted request completes within 4,000 cycles
                                  when acknowledgements return within 200
 ================================ ======================================================
@@ -567,5 +587,27 @@ inside one region. Requests that queue for one block are served one at a time
 in arrival order, so the last of many such requests waits for every earlier
 transaction of that block.
 
-Tracker occupancy is the number of cycles from a tracker's allocation at the
-decision to its retirement after the last acknowledgement and the CompAck.
+The occupancy of a request is the number of cycles from its issue into S1 to
+the retirement of its tracker. A request issues into S1 four cycles before its
+decision at S5. Its tracker retires in the second cycle after the cycle in
+which its last acknowledgement or CompAck is accepted on response in. This holds
+when no earlier message or Write of earlier data is still queued at response in
+and no other tracker retires in that cycle. Otherwise the tracker retires
+later, since one tracker retires per cycle.
+
+The throughput of a run is measured over a window that starts at the 500th
+decided request and spans a whole number of 64-request groups, ending at or
+before the 500th-from-last decided request. It is the number of requests in
+that window divided by the cycles between the decisions at its two ends. Whole
+groups are used because at a fixed occupancy above 64 cycles the requests
+issue in bursts of 64, and a window cut inside a burst would misstate the
+rate. The occupancy is the mean over the same requests of (cycle of the
+tracker's retirement minus cycle of the request's issue into S1). The counting
+resolution is one request over the window's cycles, so the pass line is
+min(1, 64 / occupancy) minus 1 / window cycles.
+
+Request in is served in arrival order. A GetS, GetM or Upgrade waits at request
+in while every tracker is in use or promised to a request already accepted, and
+the messages behind it wait with it, Puts included. The first-flit bound applies
+to a request that meets no such hold and finds free egress and write slots.
+Acknowledgements, CompAcks and data on response in never wait for request in.

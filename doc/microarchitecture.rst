@@ -45,11 +45,12 @@ bzd_lookup    home_id, ctl (bzd_ctl_if.user), req (bzd_req_if.lookup),
               egr (bzd_egress_if.lookup), ev (bzd_event_if.source)
 bzd_tracker   ctl (bzd_ctl_if.tracker), srch (bzd_search_if.tracker),
               ack (bzd_ack_if.tracker), fol (bzd_follow_if.tracker),
-              ev (bzd_event_if.source)
+              sent (bzd_sent_if.tracker), ev (bzd_event_if.source)
 bzd_protocol  parameters SNP_CREDITS, RSP_CREDITS; home_id, dec
               (bzd_decide_if.protocol), egr (bzd_egress_if.protocol),
-              fol (bzd_follow_if.protocol), pace (bzd_msg_if.sink),
-              err (bzd_msg_if.sink), buf_if (bzd_buf_if.protocol),
+              fol (bzd_follow_if.protocol), sent (bzd_sent_if.protocol),
+              pace (bzd_msg_if.sink), err (bzd_msg_if.sink),
+              buf_if (bzd_buf_if.protocol),
               snp_out_valid/head/tail/flit/credit, rsp_out_valid/head/tail/flit/
               credit, llc_req_valid/ready/op/addr/core/txn/grant/tracker/gen/data,
               llc_rsp_valid/ready/op/addr, ev (bzd_event_if.source)
@@ -90,6 +91,8 @@ srch results       S3      Locks and older retry entries as of the S2 cycle, so 
                            every allocation and park captured by the end of the S1 cycle.
 srch.free_count,   live    Free trackers and the ids (and next generations) that an
 alloc_tid/gen              allocation in this cycle receives, slot 0 then slot 1.
+srch.retiring      live    A tracker retires in this cycle. Its id is free from the next.
+srch.rq_pair       S1      The oldest ready retry entry waited for free trackers.
 srch.alloc_*       S5      Up to two allocations, captured at the end of the cycle. Slot 0
                            is the request tracker, slot 1 the eviction tracker. Slot 1 is
                            used only together with slot 0.
@@ -101,7 +104,8 @@ srch.park_*        S5      Park into the retry queue. A retried lookup re-parks 
                            active, or when the condition is WAIT_NONE.
 srch.done_*        S5      A retried lookup was decided, its entry is freed.
 srch.rq_*          S1      The oldest ready entry. ``rq_ready`` when S1 issues it.
-vic.pre_*          S3      Fold candidates of each way, from the S3 entries.
+vic.pre_*          S3      Fold candidates of each way, from the S3 entries patched with
+                           the decision in S5.
 vic.ch_*           S4      Way choice for a decision that needs a new entry. ``ch_evict``
                            is high for any valid victim, so a fold is
                            ``ch_evict && ch_fold`` and an eviction ``ch_evict && !ch_fold``.
@@ -126,8 +130,9 @@ The five rules of the architecture are implemented as follows.
 2. Decision bypass. The lookup keeps the full entries written by the decision
    in S5 and by the decision that left S5 in the previous cycle. At S4 a lookup
    to the same set takes those entries for the ways they wrote and recomputes
-   the compare results of those ways. Fold candidates of changed ways are
-   dropped, so such a victim is evicted instead of folded.
+   the compare results of those ways. Fold candidates are found at S3 on the
+   entries patched with the older of the two decisions. At S4 a candidate is
+   dropped only when the younger decision replaced or emptied its target.
 3. Lock broadcast. Every allocation and park at S5 is compared with the
    lookups in S2 to S4 (block equal, or region equal for region locks and for
    parks). A match marks the younger lookup as a conflict that waits on the new
@@ -145,8 +150,12 @@ The five rules of the architecture are implemented as follows.
    retry entries (for a new request), free egress decision slots (two snoop
    slots per lookup) or free write slots of any bank are fewer than the lookups
    in S2 to S5 plus the one being issued. While the oldest waiting entry waits
-   for free trackers, no new request issues. At S4 the free-tracker count is
-   reduced by the trackers that the decision in S5 takes in the same cycle.
+   for free trackers, no new request issues. Trackers are credited at S1: a
+   GetS, GetM or Upgrade issues only while a tracker is free beyond the credits
+   of the lookups in S2 to S5, counting the tracker that retires in the same
+   cycle, and a retry entry that waited for free trackers needs two. At S4 only
+   the eviction's second tracker is checked, and a shortage parks the lookup
+   with WAIT_FREE. The pipeline notes give the rule in full.
 
 Egress order
 ------------

@@ -34,6 +34,7 @@ txn, grant          8, 2    Requester's transaction id and the grant of the foll
 follow              2       Follow-up: none, ReadSend, GrantM or forward
 pending_cores       128     Cores that still owe an acknowledgement
 pending_blocks      16      Region victim blocks still owed, by block index in the group
+sent_blocks         16      Blocks whose BackInv has left on snoop out, kept by the screen
 count               8       Acknowledgements still owed
 compack_due         1       CompAck expected and not yet received
 data_sent           1       ``data_sent`` of the accepted FwdAck
@@ -45,10 +46,12 @@ Allocation
 
 ``srch.alloc_tid[0]`` and ``srch.alloc_tid[1]`` are the two lowest inactive
 ids, and ``srch.alloc_gen`` shows the generation that each receives. Both and
-``srch.free_count`` are read from the flip-flops, so they do not include
-trackers retiring in the same cycle. An allocation is captured at the end of
-the cycle. Slot 1 must only be used together with slot 0, and the lookup must
-not allocate more trackers than ``free_count`` shows.
+``srch.free_count`` are read from the flip-flops, so they do not include the
+tracker retiring in the same cycle, which ``srch.retiring`` shows. An
+allocation is captured at the end of the cycle. Slot 1 must only be used
+together with slot 0, and the lookup must not allocate more trackers than
+``free_count`` shows. The lookup keeps to this by crediting trackers at issue,
+as the pipeline notes describe.
 
 A tracker allocated with a count of zero and a ReadSend or GrantM follow-up
 owes that follow-up at once.
@@ -97,13 +100,13 @@ InvAck      block victim          pending core, address equal, mask zero or the 
 InvAck      recovery              pending core, address equal, mask equal to the region's blocks
                                   (region lock) or the block's own bit
 InvAck      region victim         source is the owner, address equal to the region's first block,
-                                  one-hot mask whose block is still pending
+                                  one-hot mask whose block is still pending and sent
 FwdAck      request with forward  pending core, address equal
 FwdData     request with forward  pending core, address equal
 WbData      block victim          pending core, address equal
 WbData      recovery              pending core, address in the locked block or region
 WbData      region victim         source is the owner, address in the region's 16-block group, and
-                                  that block still pending
+                                  that block still pending and sent
 CompAck     any                   CompAck due, source is the requester, address equal
 =========== ===================== ===================================================================
 
@@ -115,6 +118,29 @@ source and address, one cycle later.
 
 A WbData is never accepted for a request tracker, because no snoop of a request
 asks for a writeback and the data would reach the LLC.
+
+BackInv reports
+---------------
+
+A region victim accepts the owner's answer for a block only once that block's
+BackInv has left the slice. Otherwise an early InvAck would release a block
+that the owner may still hold dirty, and the next GetS would read stale data
+from the LLC. The pacer handing the BackInv to the snoop port is not enough,
+because the flit can still wait there for a credit.
+
+The protocol unit reports every BackInv flit that leaves on snoop out on
+``sent`` (tracker id, generation and mask of the header), registered, so the
+report arrives in the cycle after the flit. A report that names an active
+tracker with its own generation sets its mask bits in that tracker's
+``sent_blocks``, which allocation clears. The screen compares against the
+bits set up to the previous cycle. An acknowledgement that response in takes
+in the cycle after the flit, which is the earliest a core can answer, reaches
+the screen in the cycle after the report and is therefore judged against it.
+Reports for other kinds of tracker set bits that are never read.
+
+The screen ANDs each tracker's ``pending_blocks`` and ``sent_blocks`` before
+the tracker multiplexer, so the path from the response-in event queue through
+screening to the free count gains no gate.
 
 Follow-ups
 ----------
@@ -129,17 +155,22 @@ follow-up per cycle. The register holds its message until ``ready``.
 Retirement
 ----------
 
-A tracker is finished when its count is zero, no CompAck is due, and no
-follow-up is owed or waiting in an output register. One finished tracker
+A tracker is finished when its flip-flops show a count of zero, no CompAck due,
+and no follow-up owed or waiting in an output register. One finished tracker
 retires per cycle, chosen round robin from the tracker after the last one
-retired. A tracker retires in the cycle in which its CompAck is accepted when
-that is its last event, and otherwise in the cycle after its last
-acknowledgement or follow-up at the earliest. A tracker that finished in an
-earlier cycle retires ahead of one whose CompAck arrives in the current cycle.
-Its id can be allocated in the cycle after it retires. Every tracker needs at
-least one accepted message on response in, so one retirement per cycle
-keeps up with response in. The retirement is broadcast to the retry queue in
-the next cycle with the tracker's id, generation and set.
+retired. A tracker therefore retires in the cycle after its last message was
+screened, or after its follow-up left, at the earliest. A message that response
+in accepts is screened in the next cycle when no earlier message waits in the
+response-in event queue, so a tracker whose last message is its CompAck retires
+two cycles after response in accepted it.
+
+``srch.retiring`` is high in the cycle of a retirement. It is built from the
+flip-flops alone, so the issue stage can credit the retirement in the same cycle
+without a path from acknowledgement screening. The id can be allocated in the
+next cycle. Every tracker needs at least one accepted message on response in,
+so one retirement per cycle keeps up with response in. The retirement is
+broadcast to the retry queue in the next cycle with the tracker's id,
+generation and set.
 
 Retry queue
 -----------
@@ -178,8 +209,11 @@ the oldest ready entry with its request, and ``srch.rq_ready`` moves it to in
 flight. Ages are kept as a 32 by 32 matrix of older-than bits.
 
 ``srch.rq_free`` counts free entries. ``srch.rq_hold_new`` is high while any
-entry waits with WAIT_FREE. ``ctl.idle`` is high when no tracker is active and
-every entry is free.
+entry waits with WAIT_FREE. ``srch.rq_pair`` is high when the oldest ready entry
+parked with WAIT_FREE. Such an entry issues with two credits, one for its own
+tracker and one for its eviction, and S1 holds until both are free, so neither
+new requests nor younger entries take the trackers that it waits for.
+``ctl.idle`` is high when no tracker is active and every entry is free.
 
 Checkers
 --------
@@ -194,10 +228,14 @@ Checkers
 * For every active tracker, the count equals the population of the pending
   cores, or of the pending blocks for a region victim. It falls by exactly one
   per accepted acknowledgement and, once zero, stays zero until retirement.
-* A tracker retires only when finished, and a follow-up is owed only at count
-  zero.
+* A tracker retires only when it was finished at the start of the cycle, a
+  follow-up is owed only at count zero, and ``srch.retiring`` frees exactly one
+  id in the next cycle.
+* A region victim clears a pending block, and accepts WbData for a block, only
+  after a BackInv report for that block of its own use.
 * Follow-up messages hold until ``ready`` and name an active tracker and its
   generation.
 * Retry entries are never lost (free count plus used entries equals 32), their
-  ages form a strict order, every waiting entry has a live wake-up source, and
-  the issued entry is the oldest ready one.
+  ages form a strict order, every waiting entry has a live wake-up source, the
+  issued entry is the oldest ready one, and ``srch.rq_pair`` shows whether it
+  parked with WAIT_FREE.

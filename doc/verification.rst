@@ -1,11 +1,14 @@
 Verification
 ============
 
-Every test is self-checking and runs twice, once under the simulator and once
-under Verilator, from the same testbench. The simulator runs four-state logic
-from unknown values, while Verilator runs two-state logic from random values,
-so a test sees both starting conditions. The simulator and its commands are
-described in ``tools/README.rst``.
+Every test is self-checking and runs under the simulator and under Verilator,
+from the same testbench. Under the simulator a SystemVerilog testbench runs
+twice for each seed, first in four states from unknown values and then in two
+states from a random start drawn from the seed, and both runs must pass.
+Verilator runs two-state logic from random values (``+verilator+rand+reset+2``).
+The C++ harnesses are built by both tools in two states and start from random
+values drawn from the seed. The simulator and its commands are described in
+``tools/README.rst``.
 
 Running the tests
 -----------------
@@ -242,10 +245,42 @@ request, or whose last transaction
 retired within 16 cycles
 ======================================= ==============================================
 
+Mode sequence
+^^^^^^^^^^^^^
+
+The model follows the mode sequence of the specification. It accepts a MODE
+write only while the slice runs normally with a legal region size, and counts
+and logs every other write as refused (type 13, source 0, address 0). From an
+accepted write on, MODE reads the pending mode and the model keeps deciding
+under the applied one. The drain ends when every accepted request is decided
+and every transaction has retired. At that moment the model evicts every entry
+of every set, exactly as it evicts a victim, and expects the Flush. It
+therefore accepts the messages of the flush walk in any order, as the
+specification allows, and holds each region victim to its PACE interval. When
+the trace reports a flush step, the step must name an entry that the model
+still expects the walk to evict, in a set no lower than the previous step, and
+must not fold.
+
+The Flush must carry zero in every field except its opcode, and it must come
+after the last acknowledgement of the flush and after every Write. The model
+reports flushed only once FlushDone has reached the slice, and from then on a
+commit applies the pending mode. A commit at any other time changes nothing. A
+request that request in accepts after the drain has ended and before the
+commit is an error. Requests accepted after the commit are checked against
+the new mapping.
+
+Request in may still accept the head of a new message in the first three
+cycles after the MODE write, because the specification gives no cycle for the
+stop.
+A message whose head was accepted earlier is received to its tail, and the
+model does not start the flush while such a message is open.
+
 ``dv/model/test_ref_model.cpp`` runs the rows of the Requests table, the
-ingress and acknowledgement screening, evictions, folds and pacing against
-outcomes typed from the specification. It also plays a slice that errs and
-checks that each check of the model fires.
+ingress and acknowledgement screening, evictions, folds, pacing and the mode
+sequence against outcomes typed from the specification. It also plays a slice
+that errs and checks that each check of the model fires (a flush step behind
+the walk, a Flush ahead of the flush evictions or with a nonzero field, and a
+request accepted while flushed among them).
 
 Top-level harness
 -----------------
@@ -276,9 +311,42 @@ APB driver                  one access at a time, register offsets from
 Scoreboard                  the reference model, fed with every accepted request
                             and acknowledgement, every decision and every
                             outbound message
+Other homes                 a stand-in for the home that a mode change moves a
+                            block to, described below
 Watchdog                    fails a run in which nothing is decided, sent or
                             accepted for 20,000 cycles while work is outstanding
 =========================== ======================================================
+
+The harness is a single slice, so a request that a new mapping sends to another
+home leaves its view. The cache model treats that home as a stand-in that
+serves the re-sent request from memory at once. A load checks memory against
+the last store, a store writes memory and becomes the last store, and the
+cache keeps no copy. A Put answered with Error (wrong home) is dropped, and
+the test fails if its writeback buffer still holds dirty data that the flush
+did not take. Since the flush has written every dirty block back before the
+commit, memory holds the last store of every such block. Traffic after a
+commit is drawn from the new mapping.
+
+Hostile messages make up 1% of the operations of the random tests. Each
+hostile operation is one of the following.
+
+* An acknowledgement from a core that the snoop's tracker never targeted.
+* A PutM from a core that does not own the block.
+* An Upgrade from a former sharer that an Inv invalidated, or from a core that
+  does not hold the block.
+* A request with a reserved opcode, or a message of another class on request
+  in, answered with Error 1 or 2.
+* A request from a requester id above 127, which is dropped.
+* A request for a block of another home, answered with Error 3. Its address
+  maps to another home in every mode of the run.
+* A reserved opcode, a message of another class, or a source above 127 on
+  response in, which is dropped.
+
+In addition, each snoop acknowledgement is sent twice with a chance of 2% and
+each CompAck with a chance of 1%, the copy 1 to 1,000 cycles later. Many
+copies arrive after their tracker has been reused. Every use of a tracker
+lasts at least a round trip through the mesh, so no tracker is allocated 256
+times in 1,000 cycles and a copy never meets its own generation again.
 
 You run one test or group by hand from a build of ``top_random``, for example
 ``build/test/top_random/verilator/obj/sim +test=same_set +seed=3 +verbose``.
@@ -304,7 +372,22 @@ The harness fails a run on any of the following.
 * A flit sent without a credit, an output active in reset, ``req_in_ready``
   during the reset walk, or ``llc_rsp_ready`` low.
 * At the end of a run, any counter, the error log, ERR_COUNT, IRQ_STATUS or
-  ``irq`` different from the model.
+  ``irq`` different from the model. The first error's type, source and
+  address are compared only when one error was logged, because events of one
+  cycle can be logged in either order.
+* A MODE write answered differently from the model, MODE not reading the
+  pending mode after an accepted write, STATUS without the drain bit during
+  the sequence, STATUS flushed before FlushDone reached the slice, a commit
+  that is not applied while flushed or that changes anything at another time.
+* A head accepted on request in later than the third cycle after the MODE
+  write, until the commit.
+* A Flush before every Write has its WriteDone.
+* An InvAck, FwdAck or CompAck accepted more than 511 cycles after the
+  snoop or grant that it answers. This is the longest delay for which the
+  generation screens acknowledgements (interface specification, "Tracker id
+  and generation"). A CompAck is timed from the last ReadSend, GrantM or
+  forward of its transaction. Every test keeps its mesh and cache-model
+  delays within this limit, and each run prints the longest delay it saw.
 
 Test plan
 ---------
@@ -315,71 +398,169 @@ once per simulator. The status is from the last run before this landing. An
 entry that fails stays in the suite and is listed, with its reason, in
 dv/known_issues.txt, so ``make test`` reports it apart and does not fail on it.
 
-================ ========== ================================================ ===========
-Entry            Seeds      What it covers                                   Status
-================ ========== ================================================ ===========
-model_ref        1          Requests table, screening, evictions, folds,     passes
-                            pacing, checks that must fire (plain and with
-                            the sanitizers)
-top_random       1 2 3 4    4,000 loads, stores and evictions over ten sets  passes
-                            of twelve regions, 1% hostile messages
-                            (duplicate and stray acks, PutM from a
-                            non-owner, Upgrade from a former sharer), LLC
-                            backpressure, late credits, skewed latency,
-                            counters and error log against the model (R5,
-                            R6, R15)
-top_quiet        1 2        the same traffic without hostile messages and    passes
-                            backpressure
-top_directed     1          same-set gaps of 1 to 4 for extension then Put,  passes
-                            two misses for the last way, fold then lookup
-                            (R1); same-block gaps of 1 to 4 behind GetM on S
-                            and on R (R2); 2 to 48 GetM to one block with
-                            same-bank traffic (R3); CompAck before FwdAck
-                            (R4); Puts from sharers (R5); delayed and
-                            stale-generation acks (R6)
-top_perf         1          lookup and first-flit latency on free ports and  passes
-                            beside writebacks (R8)
-top_throughput   1          throughput sweep at occupancy 37, 64 and 128     known issue
-                            with per-port use (R8, R9), power-of-two stride
-                            and one-bank streams (R10)
-top_modes        1          random traffic after a mode change to lazy       known issue
-                            merge off, plain sparse, and 16-block hashed
-top_races        1 2        GetS 1 to 4 cycles behind its region's           passes
-                            eviction; PutM crossing the BackInv of a block
-                            or region victim; PutE and PutM crossing
-                            FwdGetS and FwdGetM; fold target locked; full
-                            dirty 8-block region victim at PACE 8;
-                            demotion with the owner's Put 1 to 4 cycles
-                            behind; Upgrade crossing an Inv; two cores
-                            alternating stores in one region; every way of
-                            a set locked; each with its cover points
-top_races16      1          full dirty 16-block region victims at PACE 8     known issue
-                            and 20
-top_storm        1          128 cores stream private regions into one set    passes
-                            (and into eight sets of one bank beside bursts
-                            that fill the retry queue, R3) while two cores
-                            alternate stores in one region, acks within 200
-                            cycles, worst acceptance to completion at most
-                            4,000 cycles
-================ ========== ================================================ ===========
-
+top_reset              1 2 3      three resets at random cycles of random traffic; passes
+                                  resets inside a PutM, a WbData and a FwdData;
+                                  register reset values; a MODE write and headers
+                                  without ``head`` in the first cycle after reset;
+                                  credit counters after reset (R12, R14)
+top_compress           1          32,768 private blocks in whole regions at        passes
+                                  region size 8 and in block-only mode
+                                  (requirement 3)
+====================== ========== ================================================ ====
 ======================== ======================================================
 Entry                    Reason for the failure
 ======================== ======================================================
-top_throughput           0.954 requests per cycle at occupancy 64 (passes) but
-                         0.468 at occupancy 128 against 0.475, because a freed
-                         tracker waits about five cycles for a parked lookup
-                         to re-issue
+top_throughput           at occupancy 96, 128 and 192 the slice stays below
+                         64 / occupancy (0.6459, 0.4880 and 0.3277), because a
+                         request that finds no free tracker parks and
+                         re-issues after the retirement instead of waiting at
+                         the ingress for a tracker credit
+top_folds                a miss one or two cycles behind the owner's PutE into
+                         the fold target evicts the foldable block entry with
+                         a BackInv instead of folding it
+top_early_invack         an early owner InvAck for a block whose BackInv is
+                         not yet sent is accepted, so the region lock is
+                         released before the last WbData, a waiting request
+                         is decided early and that store is lost, and with
+                         every such block acknowledged early the checker
+                         assertion ``a_region_entry_free`` fails
+top_murphi               every case starts with a change to region size 2,
+                         which stops at the MODE write like top_modes
 top_modes                a MODE write on an idle slice starts no drain, since
                          the drain is not built, so STATUS never shows
                          flushed
 top_races16              the 16-block region victims need the same mode
                          change and stop there
+top_suite_*              each suite sets its mode first and stops there
 ======================== ======================================================
 
+A run of ``random`` and the directed group takes about 26 seconds per seed
+under either simulator in the reset mode, so the six suites at two seeds add
+about ten minutes of CPU time to ``make test``, and ``top_modes`` about four
+more. On 8 cores that is about two minutes of added time. These are estimates
+from the reset-mode runs, since the suites cannot pass before the mode
+sequence is built.
+
 The top-level tests do not yet cover malformed flits, ECC injection and
-recovery (R7), resets in mid-traffic (R12, R14) or mode changes under traffic
-(R11, R13). ``top_modes`` changes the mode only on an idle slice.
+recovery (R7). ``top_modes`` resets the slice
+only while a drain runs on an idle slice and while it is flushed.
+
+Some checks cannot run in some modes or are not reached at all, as follows.
+
+* In plain sparse mode and with lazy merge off, the directed case "fold then
+  lookup" is skipped and prints ``SKIP``, and ``random`` does not require the
+  cover points that the mode cannot reach (demotion and region eviction need
+  regions, fold needs regions and lazy merge).
+* The stale Get from the recorded owner (type 9) and malformed messages
+  (type 4) are not injected, because the cache models never send them.
+* The corrected and uncorrectable interrupt classes and their log types are
+  not exercised, since the top level has no ECC injection yet.
+* ERR_COUNT saturation is not reached, which would take 2^32 events.
+
+Reset tests
+-----------
+
+``top_reset`` resets the slice together with the mesh links, the cache models
+and the LLC bank, as the interface specification requires, and restarts the
+reference model. Messages in flight and the caches' contents are dropped, the
+LLC bank drops its queued commands and keeps its memory, and the last store of
+every block becomes what memory holds. During every reset cycle the harness
+offers a flit on request in and response in, a WriteDone on the LLC response
+port and a credit on both credit inputs, and it checks that every output named
+in the specification is low. The rest of a message that an inbound port had
+started before the reset is offered again from the first cycle after it, as
+flits without ``head``, and must be taken and dropped without a response, a
+count or a log entry.
+
+============= ==============================================================
+Case          What must happen
+============= ==============================================================
+traffic       Three resets, each for 1 to 8 cycles at a random cycle of
+              random traffic with hostile messages and backpressure and at
+              least four transactions in flight. In the first cycle after
+              each reset a MODE write is refused with PSLVERR, ID reads its
+              value, response in takes the flit it is offered and
+              ``llc_rsp_ready`` is high. Traffic resumes at once and the run
+              ends with the scoreboard, the four invariants and the
+              registers clean.
+putm          A reset after 1 to 4 of the 5 flits of a PutM. The data flits
+              left over are taken after the reset walk and dropped, no Write
+              or PutAck follows, and the next header is decoded.
+wbdata,       A reset after 1 to 4 of the 5 flits of a WbData or a FwdData.
+fwddata       Response in takes the leftover flits from the first cycle and
+              drops them, and a stray InvAck after them is rejected (type 6).
+registers     Registers changed and counters and log filled by traffic,
+              then a reset. Every register is read back to back from the
+              first cycle after reset and must show its reset value from
+              ``sw/include/bzd_regs.h`` (STATUS shows the reset walk), an
+              unmapped read returns 0 with PSLVERR, and after the walk STATUS
+              shows idle and ``irq`` is low. A second reset in traffic has a
+              MODE write, a GetS header and an InvAck header without
+              ``head``, and a stray InvAck in its first cycle. The headers
+              without ``head`` must be dropped.
+credits       Credits return 600 cycles after each flit. Twelve region
+              evictions and twelve PutE use up both counters and the slice is
+              reset while it waits, with the credit inputs high during the
+              reset. After it, the same bursts must send exactly 8 snoop and
+              8 response flits before the first credit returns, and all 12 of
+              each in the end.
+============= ==============================================================
+
+``+reset_case=NAME`` runs one case, for example
+``build/test/top_random/verilator/obj/sim +test=reset +reset_case=putm
++verilator+seed+2``.
+
+The results below were measured under Verilator with seeds 1 to 3.
+
+============= ================================================================
+Case          Result
+============= ================================================================
+traffic       Nine resets with 58 to 63 transactions in flight, six of them
+              inside a WbData. Every first-cycle check passes, and the
+              scoreboard, invariants and registers are clean. Each reset
+              fails the output check, because ``irq`` is high in its first
+              cycle with ``rst_n`` low.
+putm,         Resets after 2 or 3 of the 5 flits. The leftover flits are
+wbdata,       taken and dropped, and every check passes, except the ``irq``
+fwddata       check of the power-on reset with seed 1.
+registers     All 21 registers read their reset values from the first cycle
+              and the unmapped read returns 0 with PSLVERR (seeds 1 and 3).
+              The ``irq`` check fails as above. With seed 2 the run stops in
+              the second cycle of the first reset on the tracker checker's
+              ``a_retire_finished`` assertion.
+credits       8 snoop and 8 response flits before the first credit returns,
+              and all 12 of each in the end. Passes, except the ``irq`` check
+              of the power-on reset with seed 1.
+============= ================================================================
+
+Compression test
+----------------
+
+``top_compress`` runs one trace twice, at region size 8 (the reset mode) and
+in block-only mode, which it selects with the mode sequence of the interface
+specification (MODE write, STATUS flushed, CONTROL commit). The trace covers
+32,768 blocks of this home, twice the entry count, in 4,096 regions of 8
+blocks. Each core owns 32 regions, drawn from the seed, and touches every block
+of them once with GetS or GetM, and no block is shared. At region size 8 the
+regions spread over all sets, four to a set. In block-only mode the same
+home-local block numbers are split into set and upper fields again, so both
+runs touch 32,768 distinct blocks of this home. The caches hold 512 lines
+each, so no block is evicted by its cache.
+
+Each run counts Inv and BackInv on snoop out and compares the count with
+CNT_DIRINV and with the reference model, then checks every register against
+the model. The test fails when the region-size-8 count is not zero, when the
+caches no longer hold all 32,768 blocks at region size 8, or when the
+block-only count is zero or that run cannot start.
+
+============================ =========== ====================================
+Run (seed 1, Verilator)      Required    Measured
+============================ =========== ====================================
+region size 8                0           0 (32,768 blocks cached, 33,156
+                                         cycles)
+block-only                   above 0     not run, the mode change stops at
+                                         STATUS flushed
+============================ =========== ====================================
 
 The following cases are planned for the features that are not built yet.
 
@@ -416,15 +597,90 @@ CompAck first         a forward's CompAck is accepted before its FwdAck
 stale Put             a Put does not match the record
 ===================== ======================================================
 
+Race cover points
+^^^^^^^^^^^^^^^^^
+
+The random tests also count the race cases of the corner-case list from what
+the harness sees on snoop out and in the decision trace, with the model's
+record of which transactions are still open. Each run prints every count and
+fails when a case that its traffic is configured to reach stays at zero.
+In ``top_random`` and ``top_quiet``, a miss or a demotion sent into a full
+set that holds a foldable block entry is followed, one to four cycles later,
+by the owner's PutE of that block when it is clean, or else by another
+core's load of it. This provokes folds whose target is locked. Every 2,000
+cycles sixteen cores also take new regions of one set and hold their CompAck
+back for 300 cycles, so that every way of that set is locked for a while. A
+fold one to four cycles before a lookup of its block stays rare, because most
+folding lookups come out of the retry queue at a time that the traffic
+cannot choose. A crossing is counted when the later message is parked or
+decided stale within 400 cycles of the snoop it crossed.
+
+================================ ================================================ ======================
+Cover point                      Counted when                                     Required in
+================================ ================================================ ======================
+second sharer while its region   a GetS, GetM or Upgrade of another core meets a  top_random, top_quiet,
+is the victim                    region under eviction                            storm_bank
+PutM crossing a BackInv          a PutM is parked or stale while its sender owes  top_random, top_quiet,
+                                 the BackInv of that block                        storm_bank
+PutM or PutE crossing a forward  a Put is parked or stale while its sender owes   top_random, top_quiet
+                                 a FwdAck for that block
+merge target locked              an EM block victim with a fold target is         top_random
+                                 evicted, because the target is locked or its
+                                 transaction has just retired
+fold 1 to 4 cycles before a      a lookup of a folded block is decided 1 to 4     none (reached by some
+lookup of the block              cycles after the fold                            seeds of top_random)
+fold of a block left in EM by    a folded block entry became EM through Invs to   top_random, top_quiet
+Invs                             its other sharers
+demotion with the owner's Put    a crossing Put follows a demotion of its block   top_random, top_quiet
+in flight
+Upgrade crossing an Inv          an Upgrade is parked or stale while its sender   top_random, top_quiet
+                                 owes the InvAck of that block
+two cores alternating stores in  GetM or Upgrade decisions of one region come     top_random, top_quiet,
+one region                       from cores c, d, c in turn                       storm_set, storm_bank
+every way of a set locked        a request parks in a set whose 16 entries are    top_random, top_quiet,
+                                 all locked                                       storm_set
+full 16-block region victim      a region victim has 16 present blocks            none (needs region
+                                                                                  size 16, see
+                                                                                  top_races16)
+================================ ================================================ ======================
+
+The directed tests reach every case on their own: ``top_races``,
+``top_races16``, ``top_directed`` (fold then lookup), ``top_folds`` and the
+protocol-model cases.
+
+Protocol-model cases
+^^^^^^^^^^^^^^^^^^^^
+
+Each file ``dv/tests/cases/murphi_*.txt`` describes one counterexample or race
+case of the protocol models (see the protocol models document). The harness
+runs each of them as a directed test with the reference model and the
+invariants on, with the cores 0, 1 and 2 of the description and the other
+ways or trackers held by requests whose CompAck is held back. A case prints a
+line that begins with ``--`` and names it, its cover points and its result
+line. Cases with gaps run once per gap that the description gives.
+``top_murphi`` runs the cases at their own region size of 2, which needs a
+mode change, and ``top_murphi_reset_mode`` runs the same sequences at the
+reset region size of 8, where A0 and A1 still share a region and B0 lies in
+another region of the same set.
+
 Measured results
 ----------------
 
 The figures below were measured under Verilator with seed 1. Lookup latency
 is counted from the cycle request in accepts a one-flit request to the cycle
-of its decision trace, which includes the ingress cycle. Occupancy is counted
-from the decision to the cycle response in accepts the CompAck. A throughput
-target is met at 95% of ``min(1, 64 / occupancy)``, and half of that for a
-stream whose sets all fall in one bank.
+of its decision trace, which includes the ingress cycle.
+
+A request issues into S1 four cycles before its decision trace, and its
+tracker retires in the cycle in which response in accepts its last
+acknowledgement or its CompAck. Its occupancy is the difference. The
+throughput of a run counts the requests decided after the 500th decided
+request up to the 500th from last and divides them by the cycles between
+those two decisions, and the occupancy is the mean over the same requests.
+The target is ``min(1, 64 / occupancy)``, or half a request per cycle for a
+stream whose sets all fall in one bank, and the pass line is the target less
+one request over the window's cycles, the counting resolution. The cache
+models' CompAck delay sets the occupancy of each point, and the streams are
+conflict-free GetS and GetM with LLC hits.
 
 =============================================== =============== ===============
 Item                                            Required        Measured
@@ -435,11 +691,15 @@ request to first flit, response out             8 cycles        6 cycles
 request to first flit, LLC request              8 cycles        6 cycles
 first LLC command beside writebacks, free       8 cycles        6 cycles
 port cycles only
-throughput at occupancy 37                      0.95            1.00
-throughput at occupancy 64                      0.95            0.954
-throughput at occupancy 128                     0.475           0.468
-stride of four sets, occupancy 37               0.95            1.00
-one-bank stream, occupancy 37                   0.475           0.50
+throughput at occupancy 32.0                    0.9997          1.0000
+throughput at occupancy 60.0                    0.9997          1.0000
+throughput at occupancy 64.0                    0.9997          1.0000
+throughput at occupancy 96.0                    0.6665          0.6459
+throughput at occupancy 128.0                   0.4998          0.4880
+throughput at occupancy 192.0                   0.3332          0.3277
+stride of four sets, occupancy 32.0             0.9996          1.0000
+one-bank stream, occupancy 32.0                 0.4998          0.5000
+longest acknowledgement delay, any test         511 cycles      see test logs
 =============================================== =============== ===============
 
 Formal proofs

@@ -15,6 +15,7 @@ rtl/if/bzd_follow_if.sv
 rtl/if/bzd_msg_if.sv
 rtl/if/bzd_req_if.sv
 rtl/if/bzd_search_if.sv
+rtl/if/bzd_sent_if.sv
 rtl/if/bzd_victim_if.sv
 rtl/lib/bzd_arb_rr.sv
 rtl/lib/bzd_fifo.sv
@@ -25,6 +26,7 @@ rtl/lib/bzd_secded_fix.sv
 rtl/lib/bzd_secded_syn.sv
 rtl/ingress/bzd_ingress.sv
 rtl/ingress/bzd_ingress_bufs.sv
+rtl/ingress/bzd_ingress_framer.sv
 rtl/ingress/bzd_ingress_req.sv
 rtl/ingress/bzd_ingress_rsp.sv
 rtl/dirarray/bzd_dirarray.sv

@@ -13,6 +13,24 @@
 namespace bzd {
 
 bool verbose = false;
+bool start_mode_set = false;
+Mode start_mode;
+
+const char* hostile_name(int kind) {
+  static const char* names[kNumHostileKinds] = {"reserved opcode",
+                                                 "wrong class",
+                                                 "requester out of range",
+                                                 "misrouted address",
+                                                 "reserved opcode on response in",
+                                                 "wrong class on response in",
+                                                 "source out of range on response in",
+                                                 "ack from a core never snooped",
+                                                 "PutM from a non-owner",
+                                                 "Upgrade from a non-sharer",
+                                                 "duplicate ack",
+                                                 "duplicate ack after tracker reuse"};
+  return names[kind];
+}
 
 namespace {
 
@@ -34,6 +52,12 @@ BlockData read_block(const VlWide<16>& wide) {
     data[word] = (uint64_t{wide[2 * word + 1]} << 32) | wide[2 * word];
   }
   return data;
+}
+
+std::string hex_value(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
 }
 
 uint64_t mix(uint64_t value) {
@@ -74,6 +98,13 @@ void Mesh::send(Channel channel, const Message& msg, int latency_override) {
   uint64_t time = std::max(env_.cycle() + static_cast<uint64_t>(cycles), last);
   last = time;
   events_.push(Event{time, seq_++, channel, msg});
+}
+
+void Mesh::clear() {
+  events_ = {};
+  channel_time_.clear();
+  request_port.clear();
+  response_port.clear();
 }
 
 void Mesh::deliver(uint64_t now) {
@@ -186,6 +217,10 @@ Env::Env(const Knobs& knobs_in, uint64_t seed, const std::string& name)
       name_(name),
       rng_(seed) {
   context_->randSeed(static_cast<int>(seed & 0x7fffffff));
+
+  // Take +verilator+rand+reset from the default context, which alone parsed the command line. The thread's context
+  // can be an earlier environment's, already destroyed.
+  context_->randReset(Verilated::defaultContextp()->randReset());
   top_.reset(new Vbzd_top(context_.get()));
   for (int core = 0; core < kCores; ++core) caches.emplace_back(new Cache(*this, core));
   model.on_failure([this](const std::string& text) { fail("model: " + text); });
@@ -216,6 +251,8 @@ void Env::fail(const std::string& what) {
   if (failures_ == 25) std::printf("ERROR %s: further errors suppressed\n", name_.c_str());
 }
 
+bool Env::irq() const { return top_->irq != 0; }
+
 bool Env::reset_walk_done() const { return !in_reset_ && cycle_ >= reset_done_ + kResetWalkCycles; }
 
 void Env::reset(int cycles) {
@@ -230,8 +267,14 @@ void Env::reset(int cycles) {
 
 void Env::trace(const Decision& decision) { traces_.push_back(decision); }
 
+// A block index beyond the region moves into the upper field, so the block stays in this home and set
 Addr Env::address(int set, uint32_t upper, int rbi) const {
-  return make_address(upper, set, knobs.home_id, rbi, model.mode().rlog, model.mode().hash);
+  int rlog = model.mode().rlog;
+  if (rbi >= (1 << rlog)) {
+    upper = (upper << (4 - rlog)) | static_cast<uint32_t>(rbi >> rlog);
+    rbi &= (1 << rlog) - 1;
+  }
+  return make_address(upper, set, knobs.home_id, rbi, rlog, model.mode().hash);
 }
 
 void Env::drive_inputs() {
@@ -282,12 +325,14 @@ void Env::drive_inputs() {
   top.llc_rsp_op = llc.response_valid() ? llc.response().first : 0;
   top.llc_rsp_addr = llc.response_valid() ? llc.response().second : 0;
 
+  drive_raw(top);
   apb.drive(top);
 }
 
 void Env::sample_outputs() {
   Vbzd_top& top = *top_;
   sample_ = Sample{};
+  if (pin_hook) pin_hook(top, in_reset_);
   if (in_reset_) {
     if (top.req_in_ready || top.rsp_in_ready || top.llc_rsp_ready || top.snp_out_valid || top.rsp_out_valid ||
         top.llc_req_valid || top.irq) {
@@ -297,6 +342,7 @@ void Env::sample_outputs() {
   }
   sample_.request_in = top.req_in_valid && top.req_in_ready;
   sample_.response_in = top.rsp_in_valid && top.rsp_in_ready;
+  sample_raw(top);
   sample_.snoop_out = top.snp_out_valid;
   sample_.snoop_flit = read_flit(top.snp_out_flit);
   if (top.snp_out_valid && !(top.snp_out_head && top.snp_out_tail)) fail("snoop flit without head and tail");
@@ -367,6 +413,7 @@ void Env::process_edge() {
     Message msg = decode_header(sample_.snoop_flit);
     if (verbose) std::printf("%8llu snoop out %s\n", (unsigned long long)cycle_, msg.str().c_str());
     model.snoop_out(cycle_, msg);
+    ack_delay.sent(cycle_, msg);
     seen_snoops.push_back(msg);
     if (seen_snoops.size() > 64) seen_snoops.erase(seen_snoops.begin());
     if (snoop_hook) snoop_hook(msg);
@@ -382,6 +429,7 @@ void Env::process_edge() {
     Message msg = decode_header(sample_.response_flit);
     if (verbose) std::printf("%8llu response out %s\n", (unsigned long long)cycle_, msg.str().c_str());
     model.response_out(cycle_, msg);
+    ack_delay.sent(cycle_, msg);
     if (msg.dst < kCores) mesh.send(Channel::ResponseOut, msg);
     uint64_t delay = static_cast<uint64_t>(chance(knobs.credit_late_rate) ? knobs.credit_late_delay : knobs.credit_delay);
     response_credit_times_.push_back(cycle_ + delay);
@@ -395,7 +443,9 @@ void Env::process_edge() {
     llc_transfer_cycles_.push_back(cycle_);
     if (verbose) std::printf("%8llu llc %s\n", (unsigned long long)cycle_, sample_.llc_cmd.str().c_str());
     model.llc_request(cycle_, sample_.llc_cmd);
+    ack_delay.sent(cycle_, sample_.llc_cmd);
     llc.accept(cycle_, sample_.llc_cmd);
+    if (sample_.llc_cmd.op == LLC_FLUSH) flush_cycle_ = cycle_;
     if (sample_.llc_cmd.op == LLC_WRITE) dirty_blocks_.insert(sample_.llc_cmd.addr);
   }
 
@@ -403,6 +453,11 @@ void Env::process_edge() {
   if (sample_.request_in) {
     ++stats.flits[0];
     if (request_in_.next == 0) request_in_.head_cycle = cycle_;
+    if (request_in_.next == 0 && !model.request_in_open() && cycle_ > mode_write_cycle_ + kStopWindow - 1) {
+      fail("request in accepted the head of " + request_in_.msg.str() + " " +
+           std::to_string(cycle_ - mode_write_cycle_) + " cycles after the MODE write");
+    }
+    if (request_in_.next == 0 && request_in_.flits.size() > 1) model.request_receiving(true);
     if (++request_in_.next == request_in_.flits.size()) {
       request_in_.active = false;
       ++stats.accepted;
@@ -422,17 +477,31 @@ void Env::process_edge() {
       response_in_.active = false;
       note_progress();
       if (verbose) std::printf("%8llu response in %s\n", (unsigned long long)cycle_, response_in_.msg.str().c_str());
+      uint32_t rejected = model.counter(CNT_REJECT);
       model.response(cycle_, response_in_.msg);
+      int64_t delay = model.counter(CNT_REJECT) == rejected ? ack_delay.accepted(cycle_, response_in_.msg) : -1;
+      if (delay > static_cast<int64_t>(kAckDelayLimit)) {
+        fail(response_in_.msg.str() + " accepted " + std::to_string(delay) + " cycles after its snoop or grant, " +
+             std::to_string(kAckDelayLimit) + " allowed");
+      }
       dirty_blocks_.insert(response_in_.msg.addr);
     }
   }
   if (sample_.llc_rsp) {
-    if (llc.response().first == LLCR_WRITE_DONE) llc.write_done();
+    if (llc.response().first == LLCR_WRITE_DONE) {
+      llc.write_done();
+      last_write_done_cycle_ = cycle_;
+    }
+    if (llc.response().first == LLCR_FLUSH_DONE) {
+      flush_done_cycle_ = cycle_;
+      model.flush_done(cycle_);
+    }
     llc.pop_response();
   }
 }
 
 void Env::finish_cycle() {
+  if (!in_reset_) model.tick(cycle_);
   for (Addr addr : dirty_blocks_) check_block(addr);
   dirty_blocks_.clear();
   if (cycle_ % 4096 == 0) sweep_invariants();
@@ -440,7 +509,10 @@ void Env::finish_cycle() {
   // Delayed hostile acknowledgements
   for (auto it = delayed_.begin(); it != delayed_.end();) {
     if (it->first <= cycle_) {
-      mesh.send(Channel::ResponseIn, it->second);
+      const Message& copy = it->second;
+      ++stats.hostile[HOSTILE_DUPLICATE];
+      if (model.last_generation(copy.tracker) != copy.gen) ++stats.hostile[HOSTILE_DUPLICATE_REUSED];
+      mesh.send(Channel::ResponseIn, copy);
       it = delayed_.erase(it);
     } else {
       ++it;
@@ -538,34 +610,126 @@ bool Env::write_reg(uint32_t offset, uint32_t value) {
   return !error;
 }
 
-// Drain, flush and commit a new mode, as the host does for every slice
-bool Env::change_mode(const Mode& next) {
-  uint32_t value = (static_cast<uint32_t>(next.rlog) << BZD_MODE_RLOG_SHIFT) |
-                   (next.hash ? BZD_MODE_HASH_MASK : 0u) | (next.lazy ? BZD_MODE_LAZY_MASK : 0u);
+// Mode sequence
+
+uint32_t Env::mode_value(const Mode& mode) {
+  return (static_cast<uint32_t>(mode.rlog) << BZD_MODE_RLOG_SHIFT) | (mode.hash ? BZD_MODE_HASH_MASK : 0u) |
+         (mode.lazy ? BZD_MODE_LAZY_MASK : 0u);
+}
+
+// Write MODE and check the answer, the pending mode and the drain bit
+bool Env::write_mode(const Mode& next) {
+  int failures_before = failures_;
+  uint32_t value = mode_value(next);
+  bool walk = !reset_walk_done();
   bool accepted = write_reg(BZD_MODE_OFFSET, value);
-  bool expected = model.mode_write(cycle_, next, !reset_walk_done());
+  bool expected = model.mode_write(cycle_, next, walk);
+  if (expected) mode_write_cycle_ = cycle_;
   if (accepted != expected) {
-    fail(std::string("MODE write ") + (accepted ? "accepted" : "refused") + ", the model expects the opposite");
+    fail(std::string("MODE write of ") + hex_value(value) + (accepted ? " accepted" : " refused with PSLVERR") +
+         ", the specification " + (expected ? "accepts it" : "refuses it"));
     return false;
   }
+  uint32_t mode = read_reg(BZD_MODE_OFFSET) & (BZD_MODE_RLOG_MASK | BZD_MODE_HASH_MASK | BZD_MODE_LAZY_MASK);
+  uint32_t want = mode_value(model.pending_mode());
+  if (mode != want) fail("MODE reads " + hex_value(mode) + " after the write, expected " + hex_value(want));
   if (!accepted) return false;
+  uint32_t status = read_reg(BZD_STATUS_OFFSET);
+  if (!(status & BZD_STATUS_DRAIN_MASK) || (status & BZD_STATUS_FLUSHED_MASK)) {
+    fail("STATUS reads " + hex_value(status) + " right after an accepted MODE write, expected the drain bit alone");
+  }
+  return failures_ == failures_before;
+}
+
+// Poll STATUS until flushed. The drain bit must stay up until then and flushed must follow FlushDone.
+bool Env::wait_flushed(uint64_t limit) {
   uint32_t status = 0;
   bool flushed = run_until(
       [&] {
         status = read_reg(BZD_STATUS_OFFSET);
-        return (status & BZD_STATUS_FLUSHED_MASK) != 0;
+        if (status & BZD_STATUS_FLUSHED_MASK) return true;
+        if (!(status & BZD_STATUS_DRAIN_MASK)) {
+          fail("STATUS reads " + hex_value(status) + " during the mode sequence, the drain bit fell before flushed");
+          return true;
+        }
+        return false;
       },
-      5000, "STATUS flushed");
-  if (!flushed) {
+      limit, "STATUS flushed");
+  if (!flushed || failed()) {
     std::printf("  STATUS reads 0x%x after the MODE write\n", status);
+    std::vector<std::string> lines = model.leftovers();
+    for (size_t index = 0; index < lines.size() && index < 20; ++index) std::printf("  %s\n", lines[index].c_str());
+    if (lines.size() > 20) std::printf("  and %zu more\n", lines.size() - 20);
     return false;
   }
-  if (!model.flushed()) fail("STATUS shows flushed before the Flush reached the LLC bank");
-  write_reg(BZD_CONTROL_OFFSET, BZD_CONTROL_COMMIT_MASK);
-  model.commit(cycle_);
-  uint32_t mode = read_reg(BZD_MODE_OFFSET);
-  if ((mode & (BZD_MODE_RLOG_MASK | BZD_MODE_HASH_MASK | BZD_MODE_LAZY_MASK)) != value) fail("MODE reads " + std::to_string(mode) + " after the commit");
+  if (status & BZD_STATUS_DRAIN_MASK) fail("STATUS shows drain and flushed at once");
+  if (!model.flushed()) fail("STATUS shows flushed before FlushDone reached the slice");
   return !failed();
+}
+
+// Write the commit bit. It applies the pending mode only while flushed.
+bool Env::commit_mode() {
+  uint32_t before = read_reg(BZD_STATUS_OFFSET);
+  bool error = false;
+  bool done = false;
+  apb.push({true, BZD_CONTROL_OFFSET, BZD_CONTROL_COMMIT_MASK, [&](uint32_t, bool err) {
+              error = err;
+              done = true;
+            }});
+  run_until([&] { return done; }, 100, "an APB write");
+  bool applied = model.commit(cycle_);
+  if (error) fail("CONTROL write answered with PSLVERR");
+  uint32_t mode = read_reg(BZD_MODE_OFFSET) & (BZD_MODE_RLOG_MASK | BZD_MODE_HASH_MASK | BZD_MODE_LAZY_MASK);
+  uint32_t status = read_reg(BZD_STATUS_OFFSET);
+  uint32_t want = mode_value(model.pending_mode());
+  if (mode != want) fail("MODE reads " + hex_value(mode) + " after the commit, expected " + hex_value(want));
+  uint32_t sequence = BZD_STATUS_DRAIN_MASK | BZD_STATUS_FLUSHED_MASK;
+  if (applied && (status & sequence)) fail("STATUS reads " + hex_value(status) + " after a commit while flushed");
+  if (!applied && (status & BZD_STATUS_FLUSHED_MASK) != (before & BZD_STATUS_FLUSHED_MASK)) {
+    fail("an ignored commit changed STATUS from " + hex_value(before) + " to " + hex_value(status));
+  }
+  return applied;
+}
+
+// Drain, flush and commit a new mode, as the host does for every slice
+bool Env::change_mode(const Mode& next) {
+  std::printf("  mode change to a region of %d blocks, hashed %d, lazy merge %d in cycle %llu\n", 1 << next.rlog,
+              next.hash, next.lazy, (unsigned long long)cycle_);
+  if (!write_mode(next)) return false;
+  if (!wait_flushed()) return false;
+  std::printf("  flushed in cycle %llu after %llu flush evictions, Flush in cycle %llu, last WriteDone in cycle %llu\n",
+              (unsigned long long)cycle_, (unsigned long long)model.flush_evictions(),
+              (unsigned long long)flush_cycle_, (unsigned long long)last_write_done_cycle_);
+  if (!commit_mode()) {
+    fail("the commit while flushed was not applied");
+    return false;
+  }
+  return !failed();
+}
+
+// Set the run's mode through the sequence after the reset walk
+bool Env::apply_start_mode() {
+  if (!start_mode_set) return true;
+  Mode next = start_mode;
+  next.pace = model.mode().pace;
+  if (mode_value(next) == mode_value(model.mode())) return true;
+  return change_mode(next);
+}
+
+// Reset in mid-test. The mesh links, caches and LLC responses are reset with the slice, and memory keeps its
+// contents.
+void Env::restart(int cycles) {
+  mesh.clear();
+  llc.reset_bank();
+  for (auto& cache : caches) cache->drop_all();
+  delayed_.clear();
+  seen_snoops.clear();
+  request_in_ = Inbound{};
+  response_in_ = Inbound{};
+  snoop_credit_times_.clear();
+  response_credit_times_.clear();
+  model.reset();
+  reset(cycles);
 }
 
 // Counters, error log and interrupt against the model, once the slice is quiet
@@ -697,12 +861,189 @@ void Env::inject_stray_ack() {
     ack.mask = ack.opcode == OP_INVACK ? snoop.mask : 0;
     ack.data_sent = true;
     mesh.send(Channel::ResponseIn, ack);
+    ++stats.hostile[HOSTILE_STRAY_ACK];
     return;
   }
 }
 
 void Env::schedule_duplicate(const Message& ack, int delay) {
   delayed_.push_back({cycle_ + static_cast<uint64_t>(delay), ack});
+}
+
+// A block address whose home under the applied mode is another slice
+Addr Env::misrouted_address(int set, uint32_t upper) {
+  int other = (knobs.home_id + random(1, 127)) & 0x7f;
+  return make_address(upper, set, other, 0, model.mode().rlog, model.mode().hash);
+}
+
+// Requests that ingress must reject. Errors go back to the sending core, which expects them.
+bool Env::inject_hostile_request(int kind, int core, Addr addr) {
+  static const int reserved[] = {7, 12, 13, 14, 15, 21, 22, 23, 27, 29, 30, 31};
+  static const int wrong_class[] = {OP_INV, OP_BACKINV, OP_FWDGETS, OP_INVACK, OP_FWDACK, OP_COMPACK, OP_GRANTM,
+                                    OP_PUTACK, OP_ERROR};
+  Message msg;
+  msg.addr = addr;
+  msg.dst = knobs.home_id;
+  switch (kind) {
+    case HOSTILE_RESERVED:
+      msg.opcode = reserved[random(0, 11)];
+      if (!caches[core]->hostile_request(msg, ERRC_RESERVED)) return false;
+      break;
+    case HOSTILE_CLASS:
+      msg.opcode = wrong_class[random(0, 8)];
+      if (!caches[core]->hostile_request(msg, ERRC_CLASS)) return false;
+      break;
+    case HOSTILE_MISROUTED:
+      msg.opcode = random(OP_GETS, OP_PUTE);
+      if (!caches[core]->hostile_request(msg, ERRC_HOME)) return false;
+      break;
+    default:
+      msg.opcode = random(OP_GETS, OP_PUTE);
+      msg.src = random(kCores, 255);
+      msg.txn = random(0, 255);
+      mesh.send(Channel::Request, msg, random(2, 12));
+  }
+  ++stats.hostile[kind];
+  return true;
+}
+
+// Responses that ingress must drop
+bool Env::inject_hostile_response(int kind, int core) {
+  static const int reserved[] = {7, 12, 13, 14, 15, 21, 22, 23, 27, 29, 30, 31};
+  static const int wrong_class[] = {OP_GETS, OP_GETM, OP_UPGRADE, OP_PUTS, OP_PUTE, OP_INV, OP_BACKINV, OP_GRANTM,
+                                    OP_PUTACK, OP_ERROR};
+  Message msg;
+  msg.src = core;
+  msg.dst = knobs.home_id;
+  msg.tracker = random(0, kTrackers - 1);
+  msg.gen = random(0, 255);
+  msg.addr = address(random(0, kSets - 1), static_cast<uint32_t>(random(1, 0xfff)), 0);
+  switch (kind) {
+    case HOSTILE_RSP_RESERVED: msg.opcode = reserved[random(0, 11)]; break;
+    case HOSTILE_RSP_CLASS: msg.opcode = wrong_class[random(0, 9)]; break;
+    default:
+      msg.opcode = OP_INVACK;
+      msg.src = random(kCores, 255);
+  }
+  mesh.send(Channel::ResponseIn, msg, random(2, 12));
+  ++stats.hostile[kind];
+  return true;
+}
+
+// Reset with the link partners
+
+void Mesh::clear() {
+  events_ = decltype(events_)();
+  channel_time_.clear();
+  request_port.clear();
+  response_port.clear();
+}
+
+void LlcBank::reset() {
+  pending_ = decltype(pending_)();
+  block_time_.clear();
+  responses_.clear();
+  writes_outstanding_ = 0;
+  last_time_ = 0;
+}
+
+// Reset the slice, and with it the mesh, caches, LLC bank and reference model. With offer_partial, the rest of a
+// message that an inbound port had started is offered again after reset as flits that the slice must drop.
+void Env::reset_system(int cycles, bool offer_partial) {
+  raw_request.clear();
+  raw_response.clear();
+  auto keep_rest = [&](Inbound& port, std::deque<RawFlit>& raw) {
+    if (offer_partial && port.active && port.next > 0) {
+      for (size_t index = port.next; index < port.flits.size(); ++index) {
+        raw.push_back({false, index + 1 == port.flits.size(), port.flits[index]});
+      }
+    }
+    port = Inbound{};
+  };
+  keep_rest(request_in_, raw_request);
+  keep_rest(response_in_, raw_response);
+
+  // Caches drop their contents, so the last store of a block is what memory holds
+  mesh.clear();
+  llc.reset();
+  for (int core = 0; core < kCores; ++core) caches[static_cast<size_t>(core)].reset(new Cache(*this, core));
+  for (auto& [addr, data] : golden) data = llc.read(addr);
+
+  delayed_.clear();
+  seen_snoops.clear();
+  traces_.clear();
+  dirty_blocks_.clear();
+  accept_cycles_.clear();
+  looked_up_.clear();
+  snoop_credit_times_.clear();
+  response_credit_times_.clear();
+  llc_valid_prev_ = false;
+
+  // Restart the model in the reset mode
+  model = RefModel(knobs.home_id, Mode{});
+  model.on_failure([this](const std::string& text) { fail("model: " + text); });
+  model.on_match([this](const MatchInfo&) { note_progress(); });
+  reset(cycles);
+}
+
+int Env::inbound_progress(Channel channel, int* opcode) const {
+  const Inbound& port = channel == Channel::Request ? request_in_ : response_in_;
+  if (opcode) *opcode = port.active ? port.msg.opcode : OP_NONE;
+  return port.active ? static_cast<int>(port.next) : 0;
+}
+
+// Raw flits go ahead of the message on their port. With drive_in_reset, every input is offered during reset.
+void Env::drive_raw(Vbzd_top& top) {
+  bool live = !in_reset_ || drive_in_reset;
+  raw_request_driven_ = live && !raw_request.empty();
+  raw_response_driven_ = live && !raw_response.empty();
+  if (raw_request_driven_) {
+    top.req_in_valid = 1;
+    top.req_in_head = raw_request.front().head;
+    top.req_in_tail = raw_request.front().tail;
+    write_flit(top.req_in_flit, raw_request.front().flit);
+  }
+  if (raw_response_driven_) {
+    top.rsp_in_valid = 1;
+    top.rsp_in_head = raw_response.front().head;
+    top.rsp_in_tail = raw_response.front().tail;
+    write_flit(top.rsp_in_flit, raw_response.front().flit);
+  }
+  if (!in_reset_ || !drive_in_reset) return;
+  if (!raw_request_driven_) {
+    top.req_in_valid = 1;
+    top.req_in_head = 1;
+    top.req_in_tail = 1;
+  }
+  if (!raw_response_driven_) {
+    top.rsp_in_valid = 1;
+    top.rsp_in_head = 1;
+    top.rsp_in_tail = 1;
+  }
+  top.llc_rsp_valid = 1;
+  top.llc_rsp_op = LLCR_WRITE_DONE;
+  top.snp_out_credit = 1;
+  top.rsp_out_credit = 1;
+}
+
+// Count raw flits that were taken, and keep them from the message on the same port
+void Env::sample_raw(Vbzd_top& top) {
+  if (raw_request_driven_) {
+    if (top.req_in_ready) {
+      raw_request.pop_front();
+      ++raw_accepted[0];
+      note_progress();
+    }
+    sample_.request_in = false;
+  }
+  if (raw_response_driven_) {
+    if (top.rsp_in_ready) {
+      raw_response.pop_front();
+      ++raw_accepted[1];
+      note_progress();
+    }
+    sample_.response_in = false;
+  }
 }
 
 }  // namespace bzd

@@ -10,10 +10,13 @@
 #include <numeric>
 #include <string>
 
+#include "bzd_cover.h"
 #include "bzd_env.h"
+#include "bzd_modes.h"
 #include "bzd_races.h"
 #include "bzd_reg_cases.h"
 #include "bzd_regs.h"
+#include "bzd_reset_tests.h"
 #include "verilated.h"
 
 using namespace bzd;
@@ -41,14 +44,20 @@ Knobs directed_knobs() {
 
 bool start(Env& env) {
   env.reset();
-  return env.wait_ready();
+  return env.wait_ready() && env.apply_start_mode();
 }
 
 bool finish(Env& env, const char* what) {
   env.drain();
+  env.ack_delay.report();
   bool ok = !env.failed();
   std::printf("%s %s\n", ok ? "PASS" : "FAIL", what);
   return ok;
+}
+
+std::string mode_summary(const Mode& mode) {
+  return "mode: region of " + std::to_string(1 << mode.rlog) + " blocks, hashed " + std::to_string(mode.hash) +
+         ", lazy merge " + std::to_string(mode.lazy);
 }
 
 void print_covers(const Env& env) {
@@ -62,8 +71,6 @@ void print_covers(const Env& env) {
 // Random traffic
 
 struct RandomPlan {
-  Mode mode;
-  bool set_mode = false;
   int sets = 10;
   int regions_per_set = 12;
   int operations = 4000;
@@ -72,6 +79,19 @@ struct RandomPlan {
   bool hostile = true;
   bool backpressure = true;
   bool require_covers = true;
+  bool chase_folds = false;
+  bool lock_bursts = false;
+  std::vector<int> races;
+};
+
+// Cycles between bursts of misses that lock every way of one set, and how long each holds its CompAck
+constexpr uint64_t kLockBurstPeriod = 2000;
+constexpr int kLockBurstHold = 200;
+
+// A request for a foldable block sent one to four cycles behind a miss into its full set
+struct Chase {
+  uint64_t cycle;
+  Addr addr;
 };
 
 bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
@@ -91,14 +111,10 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
   std::printf("%s: seed %llu, %d operations over %d sets of %d regions\n", name, (unsigned long long)seed,
               plan.operations, plan.sets, plan.regions_per_set);
   if (!start(env)) return false;
-  if (plan.set_mode) {
-    std::printf("  mode: region of %d blocks, hashed %d, lazy merge %d\n", 1 << plan.mode.rlog, plan.mode.hash,
-                plan.mode.lazy);
-    if (!env.change_mode(plan.mode)) {
-      std::printf("FAIL %s: the mode change did not complete\n", name);
-      return false;
-    }
-  }
+  RaceCover races;
+  races.attach(env);
+  for (int race : plan.races) races.require(race);
+  std::printf("  %s\n", mode_summary(env.model.mode()).c_str());
 
   // Pick a few sets of many regions, and one favourite region per core
   std::vector<int> sets;
@@ -118,9 +134,64 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
   std::vector<int> favourite(kCores);
   for (int& region : favourite) region = env.random(0, regions - 1);
 
+  std::vector<Chase> chases;
+  struct Held {
+    uint64_t until;
+    int core;
+    int extra;
+  };
+  std::vector<Held> held_cores;
+  uint32_t bursts = 0;
   int issued = 0;
   uint64_t next_report = 1000;
   while (issued < plan.operations && !env.failed()) {
+    // Chase a possible fold with the owner's PutE of a clean block, else with another core's load
+    for (auto it = chases.begin(); it != chases.end();) {
+      if (it->cycle > env.cycle()) {
+        ++it;
+        continue;
+      }
+      int owner = env.model.record(it->addr).owner;
+      bool sent = false;
+      if (owner >= 0 && env.caches[owner]->state(it->addr) == LineState::E) {
+        sent = env.caches[owner]->evict(it->addr, 2);
+      } else {
+        int core = env.random(0, kCores - 1);
+        if (core == owner) core = (core + 1) % kCores;
+        Cache& chaser = *env.caches[core];
+        sent = chaser.outstanding() < knobs.cache_outstanding && !chaser.busy(it->addr) && chaser.load(it->addr, 2);
+      }
+      if (sent) ++issued;
+      it = chases.erase(it);
+    }
+
+    // Now and then sixteen cores take new regions of one set and hold their CompAcks back
+    if (plan.lock_bursts && env.cycle() % kLockBurstPeriod == kLockBurstPeriod / 2) {
+      int set = sets[static_cast<size_t>(env.random(0, plan.sets - 1))];
+      int taken = 0;
+      for (int attempt = 0; attempt < 4 * kWays && taken < kWays; ++attempt) {
+        int core = env.random(0, kCores - 1);
+        if (env.knobs.extra_to_home[core] >= kLockBurstHold || env.caches[core]->outstanding() >= knobs.cache_outstanding) {
+          continue;
+        }
+        Addr addr = env.address(set, 0x300 + bursts * kWays + static_cast<uint32_t>(taken), 0);
+        if (!env.caches[core]->load(addr, 2)) continue;
+        held_cores.push_back({env.cycle() + 60, core, env.knobs.extra_to_home[core]});
+        env.knobs.extra_to_home[core] += kLockBurstHold;
+        ++taken;
+        ++issued;
+      }
+      ++bursts;
+    }
+    for (auto it = held_cores.begin(); it != held_cores.end();) {
+      if (it->until > env.cycle()) {
+        ++it;
+        continue;
+      }
+      env.knobs.extra_to_home[it->core] = it->extra;
+      it = held_cores.erase(it);
+    }
+
     for (int core = 0; core < kCores && issued < plan.operations; ++core) {
       if (!env.chance(plan.issue_rate)) continue;
       Cache& cache = *env.caches[core];
@@ -134,28 +205,22 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
       double pick = env.random(0, 999) / 1000.0;
       bool done = false;
       if (plan.hostile && pick < 0.01) {
-        switch (env.random(0, 2)) {
-          case 0:
-            env.inject_stray_ack();
-            done = true;
-            break;
-          case 1: {
-            BlockRecord rec = env.model.record(addr);
-            bool owner = (rec.state == DirState::EM || rec.state == DirState::R) && rec.owner == core;
-            if (!owner && cache.state(addr) != LineState::E && cache.state(addr) != LineState::M) {
-              done = cache.hostile_put(addr, OP_PUTM);
-            }
-            break;
-          }
-          default:
-            if (!env.model.record(addr).sharers[core]) done = cache.hostile_upgrade(addr);
-        }
+        done = hostile_operation(env, core, addr, {});
       } else if (pick < 0.08) {
         done = cache.evict_any();
-      } else if (own ? pick < 0.5 : pick < 0.85) {
-        done = cache.load(addr);
       } else {
-        done = cache.store(addr);
+        // A request that needs a new entry in a full set with a foldable block entry may fold it, so chase
+        // that block. A miss and a demotion both need one.
+        int latency = -1;
+        int set = map_address(addr, env.model.mode().rlog, env.model.mode().hash).set;
+        DirState found = env.model.record(addr).state;
+        if (plan.chase_folds && (found == DirState::I || found == DirState::R) && env.model.set_occupancy(set) == kWays) {
+          for (Addr block : env.model.foldable_blocks(set)) {
+            latency = 2;
+            chases.push_back({env.cycle() + static_cast<uint64_t>(env.random(1, 4)), block});
+          }
+        }
+        done = (own ? pick < 0.5 : pick < 0.85) ? cache.load(addr, latency) : cache.store(addr, latency);
       }
       if (done) ++issued;
     }
@@ -166,18 +231,47 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
       next_report += 1000;
     }
   }
+  for (const Held& held : held_cores) env.knobs.extra_to_home[held.core] = held.extra;
   std::printf("  draining\n");
   env.drain();
   print_covers(env);
+  races.check(env);
   std::printf("  %llu requests accepted, %llu decided, %llu parked lookups, longest request %llu cycles\n",
               (unsigned long long)env.stats.accepted, (unsigned long long)env.stats.decided,
               (unsigned long long)env.stats.parked, (unsigned long long)env.stats.max_completion);
+  std::printf("  folds taken %llu, folds lost %llu (evicted where the fold target was locked or had just retired)\n",
+              static_cast<unsigned long long>(env.model.cover(COV_FOLD)),
+              static_cast<unsigned long long>(env.model.folds_lost()));
+  std::printf("  hostile messages:");
+  for (int kind = 0; kind < kNumHostileKinds; ++kind) {
+    std::printf("%s %s %llu", kind ? "," : "", hostile_name(kind), (unsigned long long)env.stats.hostile[kind]);
+  }
+  std::printf("\n");
   std::printf("  registers against the model\n");
   env.check_registers();
 
+  // Clear the log and the interrupt status, which must leave irq low
+  env.write_reg(BZD_ERR_INFO_OFFSET, BZD_ERR_INFO_CLEAR);
+  env.write_reg(BZD_IRQ_STATUS_OFFSET, BZD_IRQ_ALL_MASK);
+  uint32_t info = env.read_reg(BZD_ERR_INFO_OFFSET);
+  uint32_t count = env.read_reg(BZD_ERR_COUNT_OFFSET);
+  uint32_t status = env.read_reg(BZD_IRQ_STATUS_OFFSET);
+  std::printf("  after the W1C clears: ERR_INFO 0x%x, ERR_COUNT %u, IRQ_STATUS 0x%x, irq %d\n", info, count, status,
+              env.irq());
+  if (info || count || status || env.irq()) env.fail("the error log or the interrupt did not clear");
+  env.model.clear_error_log();
+  env.model.clear_irq_status(BZD_IRQ_ALL_MASK);
+
   if (plan.require_covers) {
     for (int cover : {COV_DEMOTION, COV_FOLD, COV_REGION_EVICT, COV_COMPACK_FIRST, COV_STALE_PUT}) {
+      if (!cover_possible(cover, env.model.mode())) {
+        std::printf("  cover point %s not required, the mode cannot reach it\n", cover_name(cover));
+        continue;
+      }
       if (env.model.cover(cover) == 0) env.fail(std::string("cover point not reached: ") + cover_name(cover));
+    }
+    if (plan.hostile && env.stats.hostile[HOSTILE_DUPLICATE_REUSED] == 0) {
+      env.fail("cover point not reached: duplicate ack after tracker reuse");
     }
   }
   return finish(env, name);
@@ -236,6 +330,10 @@ bool same_set_fold_then_lookup(uint64_t seed, int gap) {
   Knobs knobs = directed_knobs();
   Env env(knobs, seed, "same_set");
   if (!start(env)) return false;
+  if (!cover_possible(COV_FOLD, env.model.mode())) {
+    std::printf("SKIP same set: fold then lookup, gap %d, since the mode never folds\n", gap);
+    return true;
+  }
   int set = 300 + gap;
   int owner = 5;
   Addr base = env.address(set, 0x200, 0);
@@ -256,7 +354,7 @@ bool same_set_fold_then_lookup(uint64_t seed, int gap) {
   // Lock the other ways with requests whose CompAck is slow
   for (int way = env.model.set_occupancy(set); way < kWays; ++way) {
     int core = 60 + way;
-    env.knobs.extra_to_home[core] = 3000;
+    env.knobs.extra_to_home[core] = kLongestHold;
     env.caches[core]->load(env.address(set, 0x400 + way, 0), 2);
   }
   env.run(60);
@@ -273,6 +371,84 @@ bool same_set_fold_then_lookup(uint64_t seed, int gap) {
   if (!folded) env.fail("the miss did not fold the block entry, so the scenario was not reached");
   char what[96];
   std::snprintf(what, sizeof what, "same set: fold then lookup, gap %d", gap);
+  return finish(env, what);
+}
+
+// Fold of an EM block victim judged on entries that a same-set decision one or two cycles ahead changed
+
+enum class FoldAhead { TargetPut, LastFreeWay };
+
+bool fold_after_same_set(uint64_t seed, FoldAhead ahead, int gap) {
+  char what[128];
+  std::snprintf(what, sizeof what, "fold behind %s, gap %d",
+                ahead == FoldAhead::TargetPut ? "the owner's PutE into its fold target"
+                                              : "a miss that takes the last free way",
+                gap);
+  std::printf("-- %s\n", what);
+  Env env(directed_knobs(), seed, "fold_ahead");
+  if (!start(env)) return false;
+  int set = 320 + 2 * gap + (ahead == FoldAhead::LastFreeWay);
+  int owner = 5;
+  Addr block = env.address(set, 0x210, 2);
+
+  // Block entry EM{owner} beside the owner's region entry of three blocks, which was used last
+  env.caches[owner]->load(env.address(set, 0x210, 0));
+  env.caches[owner]->load(env.address(set, 0x210, 1));
+  env.drain();
+  env.caches[6]->load(block);
+  env.drain();
+  env.caches[owner]->load(block);
+  env.drain();
+  env.caches[owner]->store(block);
+  env.drain();
+  env.caches[owner]->load(env.address(set, 0x210, 3));
+  env.drain();
+  env.run(40);
+  if (env.model.record(block).state != DirState::EM) env.fail("setup: block is " + env.model.record(block).str());
+
+  // Lock every other way, leaving one free for a miss ahead
+  int keep = ahead == FoldAhead::LastFreeWay ? 1 : 0;
+  int free = kWays - env.model.set_occupancy(set) - keep;
+  for (int index = 0; index < free; ++index) {
+    int core = 40 + index;
+    env.knobs.extra_to_home[core] = kLongestHold;
+    env.caches[core]->load(env.address(set, 0x400 + static_cast<uint32_t>(index), 0), 2);
+    env.step();
+  }
+  env.run(60);
+  if (env.model.set_occupancy(set) != kWays - keep) env.fail("setup: the set is not full but for the ways kept free");
+
+  bool folded = false;
+  bool region_evicted = false;
+  int backinvs = 0;
+  env.decision_hook = [&](const Decision& d) {
+    if (d.fold && d.victim_addr == block) folded = true;
+    if (d.evict && d.victim_region && same_region(d.victim_addr, block, 3)) region_evicted = true;
+  };
+  env.snoop_hook = [&](const Message& msg) {
+    if (msg.opcode == OP_BACKINV && msg.dst == owner) ++backinvs;
+  };
+
+  // The decision ahead, then the miss that needs a victim
+  uint32_t merges = env.model.counter(CNT_MERGE);
+  if (ahead == FoldAhead::TargetPut) {
+    env.caches[owner]->evict(env.address(set, 0x210, 1), 2);
+  } else {
+    env.caches[91]->load(env.address(set, 0x500, 0), 2);
+  }
+  for (int cycle = 0; cycle < gap; ++cycle) env.step();
+  env.caches[90]->store(env.address(set, 0x501, 0), 2);
+  env.drain();
+  std::printf("  fold %s, %d BackInvs to the owner, CNT_MERGE +%u%s\n", folded ? "taken" : "not taken", backinvs,
+              env.model.counter(CNT_MERGE) - merges, region_evicted ? ", the region entry was the victim" : "");
+  if (!folded) env.fail("the miss did not fold the EM block entry into its owner's region entry");
+  if (backinvs) env.fail("a BackInv was sent where the block is folded");
+
+  // The folded block is still the owner's: another core's GetM is forwarded to it
+  env.caches[92]->store(block);
+  env.drain();
+  if (env.caches[owner]->holds(block)) env.fail("owner still holds the folded block after another core's GetM");
+  env.check_registers();
   return finish(env, what);
 }
 
@@ -508,28 +684,52 @@ bool latency(uint64_t seed) {
 
 // Throughput of conflict-free GetS and GetM with LLC hits
 
-struct Stream {
+// Requests decided at each end of a throughput run that lie outside its window
+constexpr size_t kWindowMargin = 500;
+
+// Cycles from a request's issue into S1 to its decision at S5
+constexpr uint64_t kIssueToDecision = 4;
+
+// Cycles from the acceptance of a tracker's last message on response in to its retirement
+constexpr uint64_t kAcceptToRetire = 2;
+
+// Requests in a window are a whole number of tracker pools, since a fixed occupancy issues them in bursts
+constexpr size_t kPoolRequests = 64;
+
+enum class SetChoice { All, OneBank, StrideOfFour };
+
+struct SweepPoint {
   const char* name;
-  int llc_latency;
-  int mesh_latency;
-  int set_mode;  // 0 spread, 1 one bank, 2 stride of four
+  int compack_delay;
+  SetChoice sets;
 };
 
-bool throughput_case(uint64_t seed, const Stream& stream, int requests) {
+bool throughput_point(uint64_t seed, const SweepPoint& point) {
   Knobs knobs = directed_knobs();
-  knobs.llc_latency_min = knobs.llc_latency_max = stream.llc_latency;
-  knobs.mesh_base = stream.mesh_latency;
+  knobs.llc_latency_min = knobs.llc_latency_max = 8;
+  knobs.mesh_base = 4;
   knobs.watchdog = 50000;
+  for (int core = 0; core < kCores; ++core) knobs.extra_to_home[core] = point.compack_delay;
   Env env(knobs, seed, "throughput");
   if (!start(env)) return false;
 
+  // Sets of the stream, all of them or those of bank 0, with at most 15 regions each so that nothing is evicted
   std::vector<int> sets;
   for (int set = 0; set < kSets; ++set) {
-    int bank = (set ^ (set >> 2) ^ (set >> 4) ^ (set >> 6) ^ (set >> 8)) & 3;
-    if (stream.set_mode == 0 || (stream.set_mode == 1 && bank == 0) || (stream.set_mode == 2 && set % 4 == 0)) {
-      sets.push_back(set);
-    }
+    bool wanted = point.sets == SetChoice::All || (point.sets == SetChoice::OneBank && bank_of(set) == 0) ||
+                  (point.sets == SetChoice::StrideOfFour && set % 4 == 0);
+    if (wanted) sets.push_back(set);
   }
+  int requests = static_cast<int>(std::min<size_t>(4000, sets.size() * (kWays - 1)));
+
+  // Decision and retirement of every request, by block, since no block is requested twice
+  std::vector<std::pair<uint64_t, Addr>> decisions;
+  std::map<Addr, uint64_t> retired;
+  env.decision_hook = [&](const Decision& d) {
+    if (!d.parked && is_request(d.opcode)) decisions.push_back({env.cycle(), d.addr});
+  };
+  env.model.on_retire([&](const RetireInfo& info) { retired[info.addr] = info.retired; });
+
   int issued = 0;
   int core = 0;
   uint64_t start_cycle = env.cycle();
@@ -547,40 +747,64 @@ bool throughput_case(uint64_t seed, const Stream& stream, int requests) {
   env.drain(200000);
   uint64_t cycles = env.cycle() - start_cycle;
 
-  // Steady state between a quarter and three quarters of the decisions
-  const auto& decided = env.stats.decide_cycles;
-  double rate = 0.0;
-  if (decided.size() > 8) {
-    size_t low = decided.size() / 4;
-    size_t high = 3 * decided.size() / 4;
-    rate = static_cast<double>(high - low) / static_cast<double>(decided[high] - decided[low]);
+  // Window from the 500th decided request over whole pools of requests, ending at or before the 500th from last
+  if (decisions.size() < 2 * kWindowMargin + kPoolRequests) {
+    env.fail("only " + std::to_string(decisions.size()) + " requests decided, too few for the window");
+    return finish(env, point.name);
   }
-  double occupancy = env.model.mean_occupancy();
-  double ideal = std::min(1.0, 64.0 / std::max(occupancy, 1.0));
-  if (stream.set_mode == 1) ideal = std::min(ideal, 0.5);
-  double required = 0.95 * ideal;
-  std::printf("  %-28s occupancy %6.1f cycles, %.3f requests per cycle, %.3f required, %.1f trackers in use\n",
-              stream.name, occupancy, rate, required, rate * occupancy);
+  size_t first = kWindowMargin - 1;
+  size_t last = first + (decisions.size() - kWindowMargin - first) / kPoolRequests * kPoolRequests;
+  uint64_t window = decisions[last].first - decisions[first].first;
+  double rate = static_cast<double>(last - first) / static_cast<double>(window);
+  double occupancy_sum = 0.0;
+  size_t measured = 0;
+  for (size_t index = first; index <= last; ++index) {
+    auto it = retired.find(decisions[index].second);
+    if (it == retired.end()) {
+      env.fail("request for " + hex(decisions[index].second) + " never retired");
+      continue;
+    }
+    occupancy_sum +=
+        static_cast<double>(it->second + kAcceptToRetire - (decisions[index].first - kIssueToDecision));
+    ++measured;
+  }
+  double occupancy = measured ? occupancy_sum / static_cast<double>(measured) : 0.0;
+  double target = std::min(point.sets == SetChoice::OneBank ? 0.5 : 1.0, 64.0 / std::max(occupancy, 1.0));
+  double pass_line = target - 1.0 / static_cast<double>(window);
+  std::printf("  %-22s CompAck delay %3d: occupancy %6.1f cycles, throughput %.4f, target %.4f, pass line %.4f"
+              " (%zu requests over %llu cycles)\n",
+              point.name, point.compack_delay, occupancy, rate, target, pass_line, last - first,
+              static_cast<unsigned long long>(window));
   const char* ports[5] = {"request in", "snoop out", "response out", "LLC request", "response in"};
   std::printf("   port use:");
   for (int port = 0; port < 5; ++port) {
     std::printf(" %s %.2f", ports[port], static_cast<double>(env.stats.flits[port]) / static_cast<double>(cycles));
   }
   std::printf(" flits per cycle\n");
-  if (rate < required) env.fail(std::string(stream.name) + ": throughput below the requirement");
-  return finish(env, stream.name);
+  if (env.model.cover(COV_BLOCK_EVICT_S) || env.model.cover(COV_BLOCK_EVICT_EM) || env.model.cover(COV_REGION_EVICT) ||
+      env.model.cover(COV_FORWARD)) {
+    env.fail("the stream was not conflict-free: it evicted or forwarded");
+  }
+  if (rate < pass_line) {
+    env.fail(std::string(point.name) + ": throughput " + std::to_string(rate) + " below the pass line " +
+             std::to_string(pass_line));
+  }
+  return finish(env, point.name);
 }
 
 bool throughput(uint64_t seed) {
-  static const Stream streams[] = {
-      {"occupancy below 64", 20, 8, 0},
-      {"occupancy at 64", 43, 10, 0},
-      {"occupancy about 128", 103, 12, 0},
-      {"stride of four sets", 20, 8, 2},
-      {"one-bank stream", 20, 8, 1},
+  static const SweepPoint points[] = {
+      {"occupancy about 32", 11, SetChoice::All},
+      {"occupancy about 60", 39, SetChoice::All},
+      {"occupancy about 64", 43, SetChoice::All},
+      {"occupancy about 96", 75, SetChoice::All},
+      {"occupancy about 128", 107, SetChoice::All},
+      {"occupancy about 192", 171, SetChoice::All},
+      {"stride of four sets", 11, SetChoice::StrideOfFour},
+      {"one-bank stream", 11, SetChoice::OneBank},
   };
   bool ok = true;
-  for (const auto& stream : streams) ok &= throughput_case(seed, stream, 3000);
+  for (const auto& point : points) ok &= throughput_point(seed, point);
   return ok;
 }
 
@@ -593,30 +817,27 @@ struct TestCase {
 
 std::vector<TestCase> tests() {
   std::vector<TestCase> list = {
-      {"random", [](uint64_t seed) { return random_traffic(seed, RandomPlan{}, "random"); }},
+      {"random",
+       [](uint64_t seed) {
+         RandomPlan plan;
+         plan.chase_folds = true;
+         plan.lock_bursts = true;
+         plan.races = {RACE_VICTIM_SHARER, RACE_PUTM_BACKINV, RACE_PUT_FORWARD, RACE_MERGE_LOCKED,
+                       RACE_FOLD_AFTER_INV, RACE_DEMOTION_PUT, RACE_UPGRADE_INV, RACE_ALTERNATING,
+                       RACE_LOCKED_SET};
+         return random_traffic(seed, plan, "random");
+       }},
       {"random_quiet",
        [](uint64_t seed) {
          RandomPlan plan;
          plan.hostile = false;
          plan.backpressure = false;
          plan.require_covers = false;
+         plan.chase_folds = true;
+         plan.lock_bursts = true;
+         plan.races = {RACE_VICTIM_SHARER, RACE_PUTM_BACKINV, RACE_PUT_FORWARD, RACE_FOLD_AFTER_INV,
+                       RACE_DEMOTION_PUT, RACE_UPGRADE_INV, RACE_ALTERNATING, RACE_LOCKED_SET};
          return random_traffic(seed, plan, "random_quiet");
-       }},
-      {"random_modes",
-       [](uint64_t seed) {
-         bool ok = true;
-         RandomPlan plan;
-         plan.set_mode = true;
-         plan.operations = 2500;
-         plan.require_covers = false;
-         plan.mode.lazy = false;
-         ok &= random_traffic(seed, plan, "random, lazy merge off");
-         plan.mode.rlog = 0;
-         ok &= random_traffic(seed, plan, "random, plain sparse");
-         plan.mode.rlog = 4;
-         plan.mode.hash = true;
-         ok &= random_traffic(seed, plan, "random, 16-block regions, hashed");
-         return ok;
        }},
       {"same_set",
        [](uint64_t seed) {
@@ -643,10 +864,22 @@ std::vector<TestCase> tests() {
       {"compack_first", [](uint64_t seed) { return compack_first(seed, false) & compack_first(seed, true); }},
       {"hostile_puts", hostile_puts},
       {"duplicate_acks", duplicate_acks},
+      {"fold_ahead",
+       [](uint64_t seed) {
+         bool ok = true;
+         for (FoldAhead ahead : {FoldAhead::TargetPut, FoldAhead::LastFreeWay}) {
+           for (int gap = 1; gap <= 2; ++gap) ok &= fold_after_same_set(seed, ahead, gap);
+         }
+         return ok;
+       }},
       {"latency", latency},
       {"throughput", throughput},
   };
   for (const auto& race : race_tests()) list.push_back({race.name, race.run});
+  for (const auto& race : murphi_tests()) list.push_back({race.name, race.run});
+  for (const auto& test : mode_tests()) list.push_back({test.name, test.run});
+  for (const auto& test : reset_tests()) list.push_back({test.name, test.run});
+  for (const auto& test : compress_tests()) list.push_back({test.name, test.run});
   for (const auto& test : register_tests()) list.push_back({test.name, test.run});
   return list;
 }
@@ -656,8 +889,15 @@ const std::map<std::string, std::vector<std::string>>& groups() {
   static const std::map<std::string, std::vector<std::string>> table = {
       {"directed", {"same_set", "same_block", "retry_full", "compack_first", "hostile_puts", "duplicate_acks"}},
       {"perf", {"latency"}},
+      {"folds", {"fold_ahead"}},
+      {"murphi", {"murphi"}},
+      {"murphi_reset_mode", {"murphi_reset_mode"}},
+      {"early_invack", {"race_early_invack"}},
       {"throughput", {"throughput"}},
-      {"modes", {"random_modes"}},
+      {"modes", {"mode_registers", "mode_reset", "mode_flush_paced", "mode_traffic"}},
+      {"errors", {"error_log"}},
+      {"suite", {"random", "same_set", "same_block", "retry_full", "compack_first", "hostile_puts",
+                 "duplicate_acks"}},
       {"quiet", {"random_quiet"}},
       {"races", {"race_victim_gets", "race_putm_backinv", "race_put_forward", "race_merge_locked",
                  "race_full_region", "race_demotion_put", "race_upgrade_inv", "race_alternating",
@@ -680,6 +920,13 @@ int main(int argc, char** argv) {
     if (!std::strncmp(arg, "+test=", 6)) name = arg + 6;
     if (!std::strncmp(arg, "+seed=", 6)) seed = std::strtoull(arg + 6, nullptr, 0);
     if (!std::strcmp(arg, "+verbose")) verbose = true;
+    if (!std::strncmp(arg, "+mode=", 6)) {
+      uint32_t value = static_cast<uint32_t>(std::strtoul(arg + 6, nullptr, 0));
+      start_mode_set = true;
+      start_mode.rlog = static_cast<int>((value & BZD_MODE_RLOG_MASK) >> BZD_MODE_RLOG_SHIFT);
+      start_mode.hash = (value & BZD_MODE_HASH_MASK) != 0;
+      start_mode.lazy = (value & BZD_MODE_LAZY_MASK) != 0;
+    }
     if (!std::strncmp(arg, "+verilator+seed+", 16)) seed = std::strtoull(arg + 16, nullptr, 0);
   }
 

@@ -1,7 +1,9 @@
 # Top-level tests against the reference model
 
 TOP_HARNESS_CPP := dv/model/bzd_ref_model.cpp dv/harness/bzd_env.cpp dv/harness/bzd_cache.cpp \
-  dv/harness/bzd_tests.cpp dv/harness/bzd_races.cpp dv/harness/bzd_reg_cases.cpp
+  dv/harness/bzd_tests.cpp dv/harness/bzd_races.cpp dv/harness/bzd_ackdelay.cpp dv/harness/bzd_cover.cpp \
+  dv/harness/bzd_murphi.cpp dv/harness/bzd_modes.cpp dv/harness/bzd_reset_tests.cpp dv/harness/bzd_compress.cpp \
+  dv/harness/bzd_reg_cases.cpp
 TOP_HARNESS_SOURCES := -f rtl/bzd_sim.f -f rtl/bzd.f -f rtl/bzd_chk.f dv/harness/bzd_trace_mon.sv
 
 # Compile the generated design without optimization. It builds in about three minutes on two jobs, and the
@@ -19,15 +21,29 @@ top_random_FLAGS := $(TOP_HARNESS_FLAGS)
 top_random_ARGS := +test=random
 top_random_SEEDS := 1 2 3 4
 
+# The random and directed suite in other modes, each set through the mode sequence after reset
+TOP_MODE_SUITES := top_suite_r1 top_suite_r2 top_suite_r4 top_suite_r16 top_suite_hash top_suite_nolazy
+top_suite_r1_ARGS := +test=suite +mode=0x20
+top_suite_r2_ARGS := +test=suite +mode=0x21
+top_suite_r4_ARGS := +test=suite +mode=0x22
+top_suite_r16_ARGS := +test=suite +mode=0x24
+top_suite_hash_ARGS := +test=suite +mode=0x33
+top_suite_nolazy_ARGS := +test=suite +mode=0x03
+$(foreach test,$(TOP_MODE_SUITES),$(eval $(test)_SEEDS := 1 2))
+
 # Groups that run the harness of top_random, to avoid building the design once per group
 TOP_SHARED_TESTS := top_directed top_perf top_throughput top_modes top_quiet top_races top_races16 top_storm \
+  top_folds top_early_invack top_murphi top_murphi_reset_mode top_reset top_compress \
   top_registers
+TOP_SHARED_TESTS += top_errors $(TOP_MODE_SUITES)
 TESTS += $(TOP_SHARED_TESTS)
 
 top_directed_ARGS := +test=directed
 top_perf_ARGS := +test=perf
 top_throughput_ARGS := +test=throughput
 top_modes_ARGS := +test=modes
+top_modes_SEEDS := 1 2
+top_errors_ARGS := +test=errors
 top_quiet_ARGS := +test=quiet
 top_quiet_SEEDS := 1 2
 
@@ -36,6 +52,19 @@ top_races_ARGS := +test=races
 top_races_SEEDS := 1 2
 top_races16_ARGS := +test=races16
 top_storm_ARGS := +test=storm
+
+# Folds behind same-set decisions, early owner InvAcks on a region victim
+top_folds_ARGS := +test=folds
+top_early_invack_ARGS := +test=early_invack
+
+# Cases from the protocol models, at their own region size of 2 blocks and at the reset size of 8
+top_murphi_ARGS := +test=murphi
+top_murphi_reset_mode_ARGS := +test=murphi_reset_mode
+
+# Resets in mid-traffic and inside messages, the first cycle after reset, and the compression footprint
+top_reset_ARGS := +test=reset
+top_reset_SEEDS := 1 2 3
+top_compress_ARGS := +test=compress
 
 # Rejected responses, the register map and a refused mode write
 top_registers_ARGS := +test=registers

@@ -25,6 +25,9 @@ constexpr int kSnoopCredits = 8;
 constexpr int kResponseCredits = 8;
 constexpr int kResetWalkCycles = 256;
 
+// Cycles after a MODE write is seen during which request in may still accept the head of a new message
+constexpr uint64_t kStopWindow = 3;
+
 // Cycles after its last acknowledgement during which a transaction may still hold its locks in the slice
 constexpr uint64_t kRetireWindow = 16;
 
@@ -257,6 +260,15 @@ struct MatchInfo {
   int request_opcode = 0;
 };
 
+// Reported when a request transaction retires
+struct RetireInfo {
+  uint64_t request_id = 0;
+  int opcode = 0;
+  Addr addr = 0;
+  uint64_t decided = 0;
+  uint64_t retired = 0;
+};
+
 struct ErrorLog {
   bool valid = false;
   bool overflow = false;
@@ -294,11 +306,13 @@ class RefModel {
  public:
   using FailureHandler = std::function<void(const std::string&)>;
   using MatchHandler = std::function<void(const MatchInfo&)>;
+  using RetireHandler = std::function<void(const RetireInfo&)>;
 
   explicit RefModel(int home_id, Mode mode = Mode{});
 
   void on_failure(FailureHandler handler) { failure_ = std::move(handler); }
   void on_match(MatchHandler handler) { match_ = std::move(handler); }
+  void on_retire(RetireHandler handler) { retire_ = std::move(handler); }
 
   // Inputs of the slice, in the order the harness saw them
   void request(uint64_t cycle, const Message& msg);
@@ -313,9 +327,18 @@ class RefModel {
   // Mode change with its drain, flush walk, Flush and commit
   bool mode_write(uint64_t cycle, const Mode& next, bool walk_running);
   void set_pace(int pace) { mode_.pace = pace; }
-  void commit(uint64_t cycle);
-  bool draining() const { return draining_; }
-  bool flushed() const { return flushed_; }
+  void flush_done(uint64_t cycle);
+  void request_receiving(bool busy) { receiving_ = busy; }
+  void tick(uint64_t cycle) { maybe_start_flush(cycle); }
+  bool commit(uint64_t cycle);
+  void reset();
+  bool draining() const { return phase_ != ModePhase::Running && phase_ != ModePhase::Flushed; }
+  bool flushed() const { return phase_ == ModePhase::Flushed; }
+  bool flush_sent() const { return phase_ == ModePhase::FlushSent || phase_ == ModePhase::Flushed; }
+  bool request_in_open() const { return phase_ == ModePhase::Running; }
+  const Mode& pending_mode() const { return next_mode_; }
+  uint64_t flush_evictions() const { return flush_evictions_; }
+  uint64_t flush_started() const { return flush_started_; }
 
   // Registers that software reads
   uint32_t counter(int index) const { return counters_[index]; }
@@ -331,6 +354,7 @@ class RefModel {
   BlockRecord record(Addr block) const;
   bool awaits(Addr block, int core) const;
   bool ever_targeted(int tracker, int gen, int core) const;
+  int last_generation(int tracker) const { return last_gen_[tracker]; }
   bool block_locked(Addr block) const;
   int set_occupancy(int set) const;
   int active_transactions() const { return static_cast<int>(txns_.size()); }
@@ -346,6 +370,14 @@ class RefModel {
 
   // Region-bit invariant: every block under R{o} is held by o alone
   std::vector<Addr> region_blocks() const;
+
+  // Transient state that the race cover points look at
+  bool region_evicting(Addr block) const;
+  bool evicting_from(Addr block, int core) const;
+  bool forward_pending(Addr block, int core) const;
+  bool set_fully_locked(int set) const;
+  std::vector<Addr> foldable_blocks(int set) const;
+  uint64_t folds_lost() const { return folds_lost_; }
 
  private:
   struct Entry {
@@ -389,6 +421,7 @@ class RefModel {
     bool compack_first = false;
     std::set<uint64_t> entries;
     int backinvs_sent = 0;
+    uint16_t sent_blocks = 0;
     uint64_t last_backinv = 0;
     bool sent_any = false;
   };
@@ -431,14 +464,30 @@ class RefModel {
   bool place_victim(uint64_t cycle, const Decision& d, std::vector<Entry>& set, const std::set<uint64_t>& touched);
   void evict_entry(uint64_t cycle, const Entry& victim);
 
+  void maybe_start_flush(uint64_t cycle);
+
+  enum class ModePhase { Running, Draining, Flushing, FlushSent, Flushed };
+
   int home_id_;
   Mode mode_;
   Mode next_mode_;
-  bool draining_ = false;
-  bool flushed_ = false;
-  bool flush_expected_ = false;
+  ModePhase phase_ = ModePhase::Running;
+  struct FlushEntry {
+    bool region = false;
+    Addr addr = 0;
+    int owner = -1;
+    int set = 0;
+    bool walked = false;
+  };
+  std::vector<FlushEntry> flush_entries_;
+  int flush_last_set_ = 0;
+  uint64_t flush_evictions_ = 0;
+  uint64_t flush_started_ = 0;
+  bool receiving_ = false;
+  uint64_t flush_hold_until_ = 0;
   FailureHandler failure_;
   MatchHandler match_;
+  RetireHandler retire_;
 
   std::vector<std::vector<Entry>> sets_;
   std::map<uint64_t, Txn> txns_;
@@ -466,6 +515,7 @@ class RefModel {
   uint64_t retired_requests_ = 0;
   uint64_t decided_requests_ = 0;
   uint64_t occupancy_sum_ = 0;
+  uint64_t folds_lost_ = 0;
 };
 
 }  // namespace bzd

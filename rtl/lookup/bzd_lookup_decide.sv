@@ -13,7 +13,6 @@ module bzd_lookup_decide
     input bzd_lkp_s4_t s4,
     /* verilator lint_on UNUSEDSIGNAL */
     input bzd_entry_t [NUM_WAYS-1:0] view,
-    input logic [NUM_WAYS-1:0] written,
     input logic [NUM_WAYS-1:0] ue,
     input logic [NUM_WAYS-1:0] corr,
     input logic [PLRU_W-1:0] plru,
@@ -40,6 +39,8 @@ module bzd_lookup_decide
     input logic ch_fold,
     input logic [WAY_W-1:0] ch_fold_way_out,
     input logic [TRK_CNT_W-1:0] free_count,
+    input logic [RESERVED_W-1:0] reserved,
+    input logic head_pair,
     input logic [ALLOC_SLOTS-1:0][TRK_W-1:0] alloc_tid,
     input logic [ALLOC_SLOTS-1:0][GEN_W-1:0] alloc_gen,
     output bzd_lkp_s5_t s5
@@ -47,7 +48,6 @@ module bzd_lookup_decide
 
   logic [NUM_WAYS-1:0] pre_blk_hit;
   logic [NUM_WAYS-1:0] pre_reg_match;
-  logic [NUM_WAYS-1:0] pre_hit;
   logic ahead_decided;
   logic hit_alloc_req;
   logic hit_alloc_evict;
@@ -64,7 +64,7 @@ module bzd_lookup_decide
   logic [NUM_WAYS-1:0] first_invalid;
   logic [NUM_WAYS-1:0] locked;
   logic [NUM_WAYS-1:0] touched;
-  logic [NUM_WAYS-1:0] changed;
+  logic [NUM_WAYS-1:0] replaced;
   logic [NUM_WAYS-1:0] fold_ok;
   logic use_victim;
   logic found_victim;
@@ -72,11 +72,10 @@ module bzd_lookup_decide
   logic [NUM_WAYS-1:0] new_way;
   logic [3:0] rbi_mask;
   logic [GROUP_BLOCKS-1:0] fold_bit;
-  logic [1:0] ahead_allocs;
-  logic short_one;
-  logic short_two;
   logic no_way;
   logic evicts;
+  logic second_need;
+  logic second_spare;
   logic short;
   logic park;
   bzd_wait_t park_cond;
@@ -99,7 +98,6 @@ module bzd_lookup_decide
     for (int way = 0; way < NUM_WAYS; way++) begin
       pre_blk_hit[way]   = s4.cmp[way].blk_hit;
       pre_reg_match[way] = s4.cmp[way].reg_match;
-      pre_hit[way]       = s4.cmp[way].blk_hit || s4.cmp[way].reg_bit;
     end
   end
 
@@ -153,17 +151,19 @@ module bzd_lookup_decide
   assign invalid = ~valid_ways & ~ue;
   assign first_invalid = invalid & (~invalid + 1'b1);
 
-  // Victim choice inputs. Touched covers the hit way before and after the bypass.
+  // Victim choice inputs. Only the hit ways are touched, since the way choice and the
+  // write record already see the patched entries of the decision in S5.
   assign locked = s4.way_lock | ahead_locks | ue;
-  assign touched = pre_hit | written;
-  assign changed = s4.changed | written;
+  assign touched = hit_way;
+
+  // Fold targets that the decision in S5 replaced with a new entry or emptied. A target that it
+  // extended, folded into or cleared a bit of keeps its owner and region, so it still takes the
+  // fold. S3 already judged the candidates on the entries of the decision before that one.
+  assign replaced = ahead_decided ? (s5.new_way | (s5.mod_entry.key.valid ? '0 : s5.mod_way)) : '0;
 
   always_comb begin
     for (int way = 0; way < NUM_WAYS; way++) begin
-      logic [WAY_W-1:0] target;
-      target = s4.fold_way[way];
-      fold_ok[way] = lazy && s4.fold_ok[way] && !changed[way] && !ue[way]
-          && !changed[target] && !touched[target] && !locked[target] && !ue[target];
+      fold_ok[way] = lazy && s4.fold_ok[way] && !ue[way] && !replaced[s4.fold_way[way]];
     end
   end
 
@@ -204,13 +204,13 @@ module bzd_lookup_decide
     end
   end
 
-  // Trackers left after the allocations of the decision in S5
-  assign ahead_allocs = s5.decided ? (2'(s5.dec.need_tracker) + 2'(s5.evict)) : 2'd0;
-  assign short_one = free_count < TRK_CNT_W'(ahead_allocs) + TRK_CNT_W'(1);
-  assign short_two = free_count < TRK_CNT_W'(ahead_allocs) + TRK_CNT_W'(2);
+  // Take a credit for the eviction tracker unless S1 already gave two. The request tracker
+  // was credited at S1.
   assign no_way = use_victim && !ch_found;
   assign evicts = found_victim && ch_evict && !ch_fold;
-  assign short = dec.need_tracker && (evicts ? short_two : short_one);
+  assign second_need = evicts && s4.key.credits < CREDIT_W'(2);
+  assign second_spare = lkp_credit_spare(free_count, reserved, head_pair);
+  assign short = second_need && !second_spare;
   assign park = s4.valid && (conflict || no_way || short);
 
   always_comb begin
@@ -311,6 +311,7 @@ module bzd_lookup_decide
     s5_next.park = park;
     s5_next.park_cond = park_cond;
     s5_next.key = s4.key;
+    s5_next.key.credits = s4.key.credits + CREDIT_W'(second_need && !park);
     s5_next.dec = dec;
     s5_next.hit = cls.hit;
     s5_next.hit_way = hit_way;

@@ -9,6 +9,7 @@ module bzd_tracker
           bzd_search_if.tracker srch,
           bzd_ack_if.tracker    ack,
           bzd_follow_if.tracker fol,
+          bzd_sent_if.tracker   sent,
           bzd_event_if.source   ev
 );
 
@@ -111,6 +112,7 @@ module bzd_tracker
       .alloc_tid         (alloc_tid),
       .alloc_gen         (alloc_gen),
       .free_count        (free_count),
+      .retiring          (srch.retiring),
       .update_valid      (update_valid),
       .update_tid        (update_tid),
       .update_core_clear (update_core_clear),
@@ -145,6 +147,12 @@ module bzd_tracker
       .gen               (gen),
       .trk               (trk),
       .compack_due       (compack_due),
+      .alloc_valid       (alloc_valid),
+      .alloc_tid         (alloc_tid),
+      .sent_valid        (sent.valid),
+      .sent_tracker      (sent.tid),
+      .sent_gen          (sent.gen),
+      .sent_mask         (sent.mask),
       .update_valid      (update_valid),
       .update_tid        (update_tid),
       .update_core_clear (update_core_clear),
@@ -219,6 +227,7 @@ module bzd_tracker
       .rq_req       (srch.rq_req),
       .rq_free      (rq_free),
       .rq_hold_new  (srch.rq_hold_new),
+      .rq_pair      (srch.rq_pair),
       .rq_empty     (rq_empty),
       .active       (active),
       .gen          (gen),

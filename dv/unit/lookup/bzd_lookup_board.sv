@@ -10,6 +10,7 @@ package bzd_lookup_board_pkg;
     bit retried;
     bit [RQ_W-1:0] rq_id;
     int serial;
+    int credits;
   } issue_t;
 
   typedef struct {
@@ -61,6 +62,9 @@ package bzd_lookup_board_pkg;
     bit [RQ_W-1:0] done_rq_id;
     int rq_free;
     bit rq_hold_new;
+    bit rq_pair;
+    int free_count;
+    bit retiring;
     int wb_free[NUM_BANKS];
     bzd_trace_t trace;
     bit snp_valid[SNP_SLOTS_PER_LOOKUP];
@@ -105,9 +109,8 @@ package bzd_lookup_board_pkg;
     decision_t decisions[$];
     int issue_count;
 
-    // Array shadow built from the write records, with the cycle of each way's last write
+    // Array shadow built from the write records
     bzd_entry_t shadow[NUM_SETS][NUM_WAYS];
-    int shadow_cycle[NUM_SETS][NUM_WAYS];
 
     // Search results waiting for their S3 cycle
     bit result_valid[int];
@@ -132,6 +135,9 @@ package bzd_lookup_board_pkg;
     int stat_parks_by_kind[4];
     int stat_full_sets;
     int min_wb_free;
+    int write_hold_cycles;
+    int expected_corrected;
+    int injected;
 
     function new(bit [HOME_W-1:0] home_id, bit [RLOG_W-1:0] region_log, bit hashed, bit lazy_merge);
       home = home_id;
@@ -149,13 +155,13 @@ package bzd_lookup_board_pkg;
       stat_fold = 0;
       stat_parks = 0;
       stat_full_sets = 0;
+      injected = 0;
       min_wb_free = WB_DEPTH;
+      write_hold_cycles = 0;
+      expected_corrected = 0;
       foreach (stat_parks_by_kind[k]) stat_parks_by_kind[k] = 0;
       for (int set = 0; set < NUM_SETS; set++) begin
-        for (int way = 0; way < NUM_WAYS; way++) begin
-          shadow[set][way] = '0;
-          shadow_cycle[set][way] = -10;
-        end
+        for (int way = 0; way < NUM_WAYS; way++) shadow[set][way] = '0;
       end
     endfunction
 
@@ -181,6 +187,29 @@ package bzd_lookup_board_pkg;
       return {r, 2'(bank) ^ r[1:0] ^ r[3:2] ^ r[5:4] ^ r[7:6]};
     endfunction
 
+    // Tracker retirements of a cycle. A region victim's tracker cannot retire before the owner
+    // has answered every paced BackInv, so it waits for the last one.
+    function void find_retiring(int now, output bit retiring[NUM_TRACKERS]);
+      foreach (stub.trk[i]) begin
+        retiring[i] = stub.trk[i].active && stub.trk[i].retire_cycle <= now;
+        foreach (paced[k])
+        if (paced[k].tid == i && paced[k].gen == stub.trk[i].gen) retiring[i] = 0;
+      end
+    endfunction
+
+    function bit any_retiring(int now);
+      bit retiring[NUM_TRACKERS];
+      find_retiring(now, retiring);
+      foreach (retiring[i]) if (retiring[i]) return 1;
+      return 0;
+    endfunction
+
+    // Credits that a lookup takes at issue, from the specification of the issue rule
+    function int issue_credits(bzd_req_t r, bit retried, bit pair);
+      if (retried && pair) return 2;
+      return int'(r.opcode inside {OP_GETS, OP_GETM, OP_UPGRADE});
+    endfunction
+
     function void step(lookup_sample_t s);
       bit retiring[NUM_TRACKERS];
       bit new_issue = s.new_issue;
@@ -189,6 +218,7 @@ package bzd_lookup_board_pkg;
 
       // Record issues and accepted requests, after checking the issue holds
       check(!(new_issue && retry_issue), "request and retry entry issued in one cycle");
+      if (int'(s.wb_free[0]) < issued.size() + 1) write_hold_cycles++;
       if (new_issue || retry_issue) begin
         int new_in_flight = 0;
         foreach (issued[k]) if (!issued[k].retried) new_in_flight++;
@@ -207,12 +237,25 @@ package bzd_lookup_board_pkg;
                 s.rq_hold_new
                 ));
       end
+      if (new_issue || retry_issue) begin
+        int reserved = 0;
+        int need = issue_credits(new_issue ? s.req : s.rq_req, retry_issue, s.rq_pair);
+        foreach (issued[k]) reserved += issued[k].credits;
+        check(need <= s.free_count + int'(s.retiring) - reserved, $sformatf(
+              "lookup needing %0d trackers issued with %0d free, retiring %0d and %0d credited",
+              need,
+              s.free_count,
+              s.retiring,
+              reserved
+              ));
+      end
       if (new_issue) begin
         issue_t i;
         i.cycle = cycle;
         i.req = s.req;
         i.retried = 0;
         i.rq_id = '0;
+        i.credits = issue_credits(s.req, 0, 0);
         i.serial = issue_count++;
         issued.push_back(i);
         accepted_serial[s.req] = i.serial;
@@ -224,6 +267,7 @@ package bzd_lookup_board_pkg;
         i.req = s.rq_req;
         i.retried = 1;
         i.rq_id = s.rq_id;
+        i.credits = issue_credits(s.rq_req, 1, s.rq_pair);
         i.serial = accepted_serial.exists(s.rq_req) ? accepted_serial[s.rq_req] : -1;
         issued.push_back(i);
       end
@@ -233,13 +277,8 @@ package bzd_lookup_board_pkg;
       for (int bank = 0; bank < NUM_BANKS; bank++)
       if (int'(s.wb_free[bank]) < min_wb_free) min_wb_free = s.wb_free[bank];
 
-      // Work out the tracker retirements of this cycle. A region victim's tracker cannot retire
-      // before the owner has answered every paced BackInv, so it waits for the last one.
-      foreach (stub.trk[i]) begin
-        retiring[i] = stub.trk[i].active && stub.trk[i].retire_cycle <= cycle;
-        foreach (paced[k])
-        if (paced[k].tid == i && paced[k].gen == stub.trk[i].gen) retiring[i] = 0;
-      end
+      // Work out the tracker retirements of this cycle
+      find_retiring(cycle, retiring);
 
       // Check the S5 lookup, then the paced BackInvs and events
       check_s5(s, retiring);
@@ -392,10 +431,7 @@ package bzd_lookup_board_pkg;
       check(s.wr_set == set, $sformatf(
             "write record for set %0d, decision in set %0d", s.wr_set, set));
       for (int way = 0; way < NUM_WAYS; way++) begin
-        if (s.wr_mask[way]) begin
-          shadow[s.wr_set][way] = s.wr_entry[way];
-          shadow_cycle[s.wr_set][way] = cycle;
-        end
+        if (s.wr_mask[way]) shadow[s.wr_set][way] = s.wr_entry[way];
       end
     endfunction
 
@@ -586,7 +622,6 @@ package bzd_lookup_board_pkg;
         int target;
         int target_way = -1;
         bit fold_possible;
-        bit recently_changed;
         check(need_victim, $sformatf(
               "%s takes a victim with a free way or no new entry", req_text(t.req)));
         if (t.victim_region) victim = region_entry(t.victim_addr, t.victim_owner, t.victim_mask);
@@ -614,16 +649,13 @@ package bzd_lookup_board_pkg;
           fold_possible = target >= 0 && target_way >= 0 &&
               !stub.locked_between(set, target_way, cycle - 3, cycle);
           foreach (o.touched[k]) if (o.touched[k] == target) fold_possible = 0;
-          recently_changed = (way >= 0 && shadow_cycle[set][way] >= cycle - 2) ||
-                           (target_way >= 0 && shadow_cycle[set][target_way] >= cycle - 2);
           if (t.fold) begin
             stat_fold++;
             check(fold_possible, $sformatf("fold of %s is not allowed", entry_text(victim)));
             if (target >= 0) dir.fold(set, target, victim.base);
           end else begin
             stat_evict++;
-            check(!fold_possible || recently_changed, $sformatf(
-                  "%s evicted where it should fold", entry_text(victim)));
+            check(!fold_possible, $sformatf("%s evicted where it should fold", entry_text(victim)));
             expect_evict_tracker = 1;
             evict_expect.addr = victim.base;
             evict_expect.set = SET_W'(set);
@@ -863,7 +895,8 @@ package bzd_lookup_board_pkg;
       ev_totals["demotion"] += int'(s.ev_lookup.demotion);
       ev_totals["merge"] += int'(s.ev_lookup.merge);
       ev_totals["stale"] += int'(s.ev_lookup.stale);
-      ev_totals["array"] += int'(s.ev_array.corrected) + int'(s.ev_array.uncorrectable) + int'(s.array_log_valid);
+      ev_totals["corrected"] += int'(s.ev_array.corrected);
+      ev_totals["array"] += int'(s.ev_array.uncorrectable) + int'(s.array_log_valid);
       ev_totals["evict"] += int'(s.ev_evict.lookup) + int'(s.ev_evict.merge) + int'(s.ev_evict.dir_inv) +
                           int'(s.evict_log_valid);
       if (s.lookup_log_valid) begin
@@ -964,7 +997,20 @@ package bzd_lookup_board_pkg;
           dir.stat_decided,
           stat_parks
           ));
-      check(ev_totals["array"] == 0, "the array reports ECC events without any error injected");
+      check(ev_totals["corrected"] >= injected + expected_corrected &&
+            ev_totals["corrected"] <= 3 * injected + expected_corrected, $sformatf(
+            "%0d corrected errors counted, expected %0d for the corrected-ways case and %0d to %0d for %0d injected",
+            ev_totals["corrected"],
+            expected_corrected,
+            injected,
+            3 * injected,
+            injected
+            ));
+      check(ev_totals["array"] == ev_totals["corrected"], $sformatf(
+            "the array reports %0d other ECC events and log records for %0d corrected errors",
+            ev_totals["array"],
+            ev_totals["corrected"]
+            ));
       check(ev_totals["evict"] == 0, "the eviction unit counts events");
       $display(
           "parks by wait kind: tracker %0d, set %0d, free %0d, none %0d; full-set decisions %0d; paced BackInvs %0d",

@@ -158,6 +158,8 @@ module tb_bzd_lookup;
     srch.rq_req = (oldest >= 0) ? board.stub.rq[oldest].req : '0;
     srch.rq_free = RQ_CNT_W'(RETRY_DEPTH - board.stub.rq.size());
     srch.rq_hold_new = board.stub.hold_new();
+    srch.rq_pair = oldest >= 0 && board.stub.rq[oldest].wait_on.kind == WAIT_FREE;
+    srch.retiring = board.any_retiring(at);
     if (board.result_valid.exists(at)) begin
       srch.blk_hit  = board.result_blk_hit[at];
       srch.blk_wait = board.result_blk_wait[at];
@@ -215,6 +217,9 @@ module tb_bzd_lookup;
       x.done_rq_id = srch.done_rq_id;
       x.rq_free = int'(srch.rq_free);
       x.rq_hold_new = srch.rq_hold_new;
+      x.rq_pair = srch.rq_pair;
+      x.free_count = int'(srch.free_count);
+      x.retiring = srch.retiring;
       for (int bank = 0; bank < NUM_BANKS; bank++) x.wb_free[bank] = int'(arr.wb_free[bank]);
       x.trace = u_lookup.trace;
       for (int slot = 0; slot < SNP_SLOTS_PER_LOOKUP; slot++) begin
@@ -248,6 +253,19 @@ module tb_bzd_lookup;
     end
   end
 
+  // Count rewrites of buffered ways and the fewest free write records
+  int wbuf_rewrites = 0;
+  int wbuf_fewest_free = WB_DEPTH;
+  int wbuf_hold_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dirarray.u_wbuf.rewrite) wbuf_rewrites++;
+      if (int'(u_dirarray.u_wbuf.free_records) < wbuf_fewest_free)
+        wbuf_fewest_free = int'(u_dirarray.u_wbuf.free_records);
+    end
+  end
+
   event dump_now;
   logic [WAY_WORD_W-1:0] dump_words[NUM_WAYS][NUM_BANKS][ROWS_PER_BANK];
 
@@ -258,6 +276,23 @@ module tb_bzd_lookup;
         for (int row = 0; row < ROWS_PER_BANK; row++)
         dump_words[way][bank][row] =
               u_dirarray.gen_way[way].u_way.gen_bank[bank].u_ram.gen_macro.gen_row[0].gen_column[0].u_macro.memory[row];
+      end
+    end
+  end
+
+  event inject_now;
+  int   inject_way;
+  int   inject_bank;
+  int   inject_row;
+  int   inject_bit;
+
+  // Flip one stored bit of a way macro
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : gen_inject_way
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_inject_bank
+      always @(inject_now) begin
+        if (inject_way == way && inject_bank == bank)
+          u_dirarray.gen_way[way].u_way.gen_bank[bank].u_ram.gen_macro.gen_row[0].gen_column[0].u_macro.inject_flip(
+              inject_row, inject_bit);
       end
     end
   end
@@ -286,6 +321,14 @@ module tb_bzd_lookup;
     rst_n = 1'b1;
     wait_init();
     run_test(test_name);
+    wbuf_hold_cycles += board.write_hold_cycles;
+    $display(
+        "write buffer: %0d rewrites of buffered ways, %0d cycles held for write records, fewest free records %0d",
+        wbuf_rewrites, wbuf_hold_cycles, wbuf_fewest_free);
+    if (test_name != "random") begin
+      check(wbuf_rewrites > 0, "no capture rewrote a buffered way");
+      check(wbuf_hold_cycles > 0, "the write buffer never held an issue");
+    end
     errors += board.errors + board.stub.errors;
     $display("lookup testbench: %0d checks, %0d errors", board.checks + checks, errors);
     if (errors == 0) $display("TEST PASSED");

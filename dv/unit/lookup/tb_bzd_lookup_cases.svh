@@ -180,6 +180,95 @@ task automatic case_fold_then_lookup(int gap, bit [SET_W-1:0] set);
   settle();
 endtask
 
+// Build a region entry {3} with blocks 1 to 3 and EM{3} block entries of the same region at the
+// given indices, lock the rest of the set and touch the region entry last
+task automatic fold_set(bit [SET_W-1:0] set, int blocks[$]);
+  send(make_req(OP_GETS, 3, block_addr(set, 0, 1)));
+  settle();
+  foreach (blocks[k]) begin
+    send(make_req(OP_GETS, 1, block_addr(set, 0, blocks[k])));
+    settle();
+    send(make_req(OP_GETS, 2, block_addr(set, 0, blocks[k])));
+    settle();
+    send(make_req(OP_GETM, 3, block_addr(set, 0, blocks[k])));
+    settle();
+  end
+  send(make_req(OP_GETS, 3, block_addr(set, 0, 2)));
+  settle();
+  fill_set(set, 1, NUM_WAYS - 1 - blocks.size(), 10);
+  lock_regions(set, 1, NUM_WAYS - 1 - blocks.size(), 10);
+  send(make_req(OP_GETS, 3, block_addr(set, 0, 3)));
+  wait_quiet();
+  foreach (board.stub.trk[i])
+    if (board.stub.trk[i].active && board.stub.trk[i].data.addr == block_addr(set, 0, 3))
+      board.stub.trk[i].retire_cycle = cycle + 1;
+  repeat (4) @(negedge clk);
+endtask
+
+function automatic string fold_outcome(decision_t d);
+  if (d.cycle < 0) return "was not traced";
+  if (d.parked) return "parked";
+  if (d.fold) return $sformatf("folded %h", d.victim);
+  if (d.evict) return $sformatf("evicted %h", d.victim);
+  return "took no victim";
+endfunction
+
+// Flip a sharer bit in the body of the block entry EM{3} at `index`, which the next lookup of
+// the set corrects and writes back
+task automatic inject_body_error(bit [SET_W-1:0] set, int index);
+  bit [7:0] row = set[9:2];
+  ref_entry_t victim = block_entry(block_addr(set, 0, index), 1'b1, NUM_CORES'(1) << 3);
+  inject_way = board.shadow_way(set, victim);
+  check(inject_way >= 0, $sformatf("no way holds %s", entry_text(victim)));
+  inject_bank = int'(set[1:0] ^ row[1:0] ^ row[3:2] ^ row[5:4] ^ row[7:6]);
+  inject_row  = int'(row);
+  inject_bit  = 68 + 100;
+  ->inject_now;
+  #1;
+  board.injected++;
+endtask
+
+// A decision one or two cycles ahead of a miss changes the fold target or the victim of the miss.
+// The miss must still fold its victim, an EM block of the target's owner, and send no BackInv.
+//   put: the owner's PutE clears another block of the target region entry
+//   fold: an earlier miss folds another block of the owner into the same target
+//   ecc: a stale Put of the set writes the victim back after a corrected error
+task automatic case_fold_after_change(int gap, bit [SET_W-1:0] set, string kind);
+  bzd_req_t first;
+  bzd_req_t miss = make_req(OP_GETS, 41, block_addr(set, 21, 0));
+  decision_t d;
+  int blocks[$];
+  if (mode_rlog == 0 || !mode_lazy) return;
+  blocks = (kind == "fold") ? '{0, 4} : '{0};
+  fold_set(set, blocks);
+  case (kind)
+    "put":  first = make_req(OP_PUTE, 3, block_addr(set, 0, 1));
+    "fold": first = make_req(OP_GETS, 40, block_addr(set, 20, 0));
+    default: begin
+      first = make_req(OP_PUTS, 60, block_addr(set, 0, 6));
+      inject_body_error(set, 0);
+    end
+  endcase
+
+  send_pair(first, miss, gap, {"fold after ", kind});
+  if (kind == "fold") begin
+    d = first_decision_of(first);
+    check(d.cycle >= 0 && !d.parked && d.fold, $sformatf(
+          "fold after fold at gap %0d not reached: the first miss %s", gap, fold_outcome(d)));
+  end
+  d = first_decision_of(miss);
+  check(d.cycle >= 0 && !d.parked && d.fold && !d.evict && d.victim inside {block_addr(set, 0, 0
+        ), block_addr(set, 0, 4)}, $sformatf(
+        "fold after %s at gap %0d: the miss %s, expected a fold of an EM{3} block",
+        kind,
+        gap,
+        fold_outcome(
+            d
+        )
+        ));
+  settle();
+endtask
+
 task automatic case_miss_then_miss(int gap, bit [SET_W-1:0] set);
   bzd_req_t  first = make_req(OP_GETS, 40, block_addr(set, 20, 0));
   bzd_req_t  second = make_req(OP_GETS, 41, block_addr(set, 21, 0));
@@ -265,6 +354,152 @@ task automatic case_retry_queue_hold();
     if (req.valid && req.ready) issued_while_full++;
   end
   check(issued_while_full == 0, "a new request issued with the retry queue full");
+  settle();
+endtask
+
+// Two corrected ways in one set. A lookup offers one corrected way for
+// write-back, so the lower way is written back by the first lookup and the
+// other by the next one. The final read-back compares the raw macro bits.
+localparam int CORRECTED_BANK = 2;
+localparam int CORRECTED_ROW = 200;
+localparam int CORRECTED_BIT = 150;
+
+task automatic record_set_writes(bit [SET_W-1:0] set, bzd_req_t r,
+                                 output bit [NUM_WAYS-1:0] written);
+  int waited = 0;
+  written = '0;
+  push_request(r, cycle + 1);
+  while (!(issue_cycle_of.exists(
+      r
+  ) && cycle > issue_cycle_of[r] + 8) && waited < 200) begin
+    @(negedge clk);
+    #4;
+    if (arr.wr_valid && arr.wr_set == set) written = written | arr.wr_mask;
+    waited++;
+  end
+  check(issue_cycle_of.exists(r), $sformatf("%s never issued", req_text(r)));
+  settle();
+endtask
+
+task automatic case_corrected_ways();
+  bit [SET_W-1:0] set = bank_set(CORRECTED_BANK, CORRECTED_ROW);
+  bit [NUM_WAYS-1:0] first_writes;
+  bit [NUM_WAYS-1:0] second_writes;
+  fill_set(set, 0, 2, 60);
+  while (arr.wb_free[0] != WB_CNT_W'(WB_DEPTH)) @(negedge clk);
+  u_dirarray.gen_way[0].u_way.gen_bank[CORRECTED_BANK].u_ram.gen_macro.gen_row[0].gen_column[0].u_macro.inject_flip(
+      CORRECTED_ROW, CORRECTED_BIT);
+  u_dirarray.gen_way[1].u_way.gen_bank[CORRECTED_BANK].u_ram.gen_macro.gen_row[0].gen_column[0].u_macro.inject_flip(
+      CORRECTED_ROW, CORRECTED_BIT);
+  $display("cycle %0d: corrected errors in ways 0 and 1 of set %0d", cycle, set);
+
+  // Each lookup counts one corrected event and one log record
+  board.expected_corrected += 2;
+  record_set_writes(set, make_req(OP_GETS, 62, block_addr(set, 2, 0)), first_writes);
+  record_set_writes(set, make_req(OP_GETS, 63, block_addr(set, 3, 0)), second_writes);
+  $display("cycle %0d: ways written by the two lookups: %b, %b", cycle, first_writes,
+           second_writes);
+  check(first_writes[0] && !first_writes[1], $sformatf(
+        "first lookup wrote ways %b, expected way 0 and not way 1", first_writes));
+  check(second_writes[1], $sformatf("second lookup wrote ways %b, expected way 1", second_writes));
+// Measure conflict-free misses with every tracker held a fixed number of cycles. A request takes its
+// credit at issue and allocates four cycles later, and a retirement is credited at issue in its
+// own cycle, so the issue rate is exactly min(1, 64 / occupancy) in steady state. With a fixed
+// occupancy the issues repeat with that period, so the window spans nine times 64 requests.
+task automatic case_credit_rate(int lifetime, int first_region);
+  bzd_req_t stream[$];
+  int issue_at[$];
+  int occupancy = lifetime + PIPE_STAGES - 1;
+  int first;
+  int last;
+  int window;
+  real rate;
+  real target;
+  int sets[$];
+  for (int set = 0; set < NUM_SETS; set++)
+    if (board.dir.count(set) <= NUM_WAYS - 4) sets.push_back(set);
+  check(sets.size() >= 600, $sformatf("only %0d sets have room for the credit stream", sets.size()
+        ));
+  for (int k = 0; k < 1200; k++)
+    stream.push_back(
+        make_req(
+        OP_GETS, k % 8, block_addr(SET_W'(sets[k%sets.size()]), first_region + k / sets.size(), 0)
+        ));
+  board.stub.retire_min = lifetime;
+  board.stub.retire_max = lifetime;
+  foreach (stream[k]) push_request(stream[k], cycle + 1);
+  wait_quiet();
+  foreach (stream[k])
+    issue_at.push_back(issue_cycle_of.exists(stream[k]) ? issue_cycle_of[stream[k]] : NEVER);
+  issue_at.sort();
+  first  = issue_at[300];
+  last   = issue_at[300+9*NUM_TRACKERS];
+  window = last - first;
+  rate   = real'(9 * NUM_TRACKERS) / real'(window);
+  target = (occupancy <= NUM_TRACKERS) ? 1.0 : real'(NUM_TRACKERS) / real'(occupancy);
+  $display("cycle %0d: occupancy %0d: %0d requests in %0d cycles, %.4f per cycle, target %.4f",
+           cycle, occupancy, 9 * NUM_TRACKERS, window, rate, target);
+  check(rate >= target - 1.0 / real'(window) && rate <= target + 1.0 / real'(window), $sformatf(
+        "occupancy %0d: %.4f requests per cycle, expected %.4f within one request over %0d cycles",
+        occupancy,
+        rate,
+        target,
+        window
+        ));
+  board.stub.retire_min = 5;
+  board.stub.retire_max = 40;
+  settle();
+endtask
+
+// Hold every tracker, then offer a GetS that needs a credit and a Put behind it. The Put waits in
+// arrival order, and the GetS issues in the cycle in which the first tracker retires.
+task automatic case_credit_hold();
+  bzd_req_t owner_gets = make_req(OP_GETS, 20, block_addr(10'd640, 0, 0));
+  bzd_req_t held;
+  bzd_req_t put;
+  int release_at;
+  int waited = 0;
+  send(owner_gets);
+  settle();
+  board.stub.hold_all = 1;
+  for (int k = 0; k < NUM_TRACKERS; k++)
+    push_request(make_req(OP_GETS, k % 8, block_addr(SET_W'(641 + k % 64), 50, 0)), 0);
+  while (board.stub.free_count() != 0 && waited < 1000) begin
+    @(negedge clk);
+    waited++;
+  end
+  check(board.stub.free_count() == 0, "the pool did not fill");
+  held = make_req(OP_GETS, 21, block_addr(10'd639, 0, 0));
+  put  = make_req(OP_PUTE, 20, block_addr(10'd640, 0, 0));
+  push_request(held, 0);
+  push_request(put, 0);
+  repeat (60) @(negedge clk);
+  check(!issue_cycle_of.exists(held) && !issue_cycle_of.exists(put),
+        "a request issued with every tracker in use or promised");
+
+  // Retire the lowest tracker. Its retirement is credited in its own cycle.
+  release_at = cycle + 3;
+  board.stub.trk[0].retire_cycle = release_at;
+  waited = 0;
+  while (!issue_cycle_of.exists(
+      put
+  ) && waited < 200) begin
+    @(negedge clk);
+    waited++;
+  end
+  check(issue_cycle_of.exists(held) && issue_cycle_of[held] == release_at, $sformatf(
+        "held GetS issued in cycle %0d, the tracker retired in cycle %0d",
+        issue_cycle_of.exists(
+            held
+        ) ? issue_cycle_of[held] : -1,
+        release_at
+        ));
+  check(issue_cycle_of.exists(put) && issue_cycle_of[put] == release_at + 1,
+        "the Put behind the held GetS did not issue right after it");
+  $display(
+      "cycle %0d: tracker retired in cycle %0d, held GetS issued in cycle %0d, Put in cycle %0d",
+      cycle, release_at, issue_cycle_of.exists(held) ? issue_cycle_of[held] : -1,
+      issue_cycle_of.exists(put) ? issue_cycle_of[put] : -1);
   settle();
 endtask
 
@@ -427,6 +662,7 @@ task automatic reset_into_mode(bit [RLOG_W-1:0] rlog, bit hash, bit lazy);
   request_queue.delete();
   errors += board.errors + board.stub.errors;
   checks += board.checks;
+  wbuf_hold_cycles += board.write_hold_cycles;
   mode_rlog = rlog;
   mode_hash = hash;
   mode_lazy = lazy;
@@ -453,10 +689,21 @@ task automatic run_hazards();
     case_getm_then_gets(gap, SET_W'(16 * gap + 3));
     case_fold_then_lookup(gap, SET_W'(16 * gap + 4));
     case_miss_then_miss(gap, SET_W'(16 * gap + 5));
+    if (gap <= 2) begin
+      case_fold_after_change(gap, SET_W'(16 * gap + 6), "put");
+      case_fold_after_change(gap, SET_W'(16 * gap + 7), "fold");
+      case_fold_after_change(gap, SET_W'(16 * gap + 8), "ecc");
+    end
   end
   $display("cycle %0d: issue rates and holds", cycle);
   case_rates();
   case_retry_queue_hold();
+  case_corrected_ways();
+  $display("cycle %0d: tracker credits at issue", cycle);
+  case_credit_hold();
+  case_credit_rate(60, 40);
+  case_credit_rate(124, 44);
+  case_credit_rate(188, 48);
 endtask
 
 // Parts of a run: 0 hazard cases, 1 random traffic, 2 traffic cut by a reset and then random

@@ -20,6 +20,7 @@ package bzd_tracker_ref_pkg;
     bit compack_seen;
     bit [NUM_CORES-1:0] pending_cores;
     bit [GROUP_BLOCKS-1:0] pending_blocks;
+    bit [GROUP_BLOCKS-1:0] sent_blocks;
     int count;
     bit follow_owed;
     bit follow_llc;
@@ -87,10 +88,16 @@ package bzd_tracker_ref_pkg;
     bzd_req_t rq_req;
     int rq_free;
     bit rq_hold_new;
+    bit rq_pair;
+    bit retiring;
     bit ack_valid;
     bit ack_ready;
     bzd_ack_t ack;
     bit ack_accept;
+    bit sent_valid;
+    bit [TRK_W-1:0] sent_tid;
+    bit [GEN_W-1:0] sent_gen;
+    bit [GROUP_BLOCKS-1:0] sent_mask;
     bit fol_rsp_valid;
     bit fol_rsp_ready;
     bzd_msg_t fol_rsp_msg;
@@ -142,6 +149,8 @@ package bzd_tracker_ref_pkg;
     int stat_compack_first;
     int stat_out_of_order;
     int stat_reset_dropped;
+    int stat_sent_reports;
+    int stat_early_rejected;
     int recent_retire_cycle[$];
     int recent_retire_set[$];
 
@@ -254,7 +263,7 @@ package bzd_tracker_ref_pkg;
             TRK_EVICT_REGION:
             return a.src == t.data.requester && address_ok && $countones(
                 a.mask
-            ) == 1 && (a.mask & t.pending_blocks) != 0;
+            ) == 1 && (a.mask & t.pending_blocks & t.sent_blocks) != 0;
             default:
             return t.pending_cores[a.src] && address_ok && a.mask == (t.data.region_lock ? bzd_region_mask(
                 t.data.addr, t.data.rlog
@@ -271,7 +280,7 @@ package bzd_tracker_ref_pkg;
                 a.addr
             ) == bzd_group_base(
                 t.data.addr
-            ) && t.pending_blocks[a.addr[3:0]];
+            ) && t.pending_blocks[a.addr[3:0]] && t.sent_blocks[a.addr[3:0]];
             TRK_RECOVER:
             return t.pending_cores[a.src] && (t.data.region_lock ? same_region(
                 a.addr, t.data.addr, t.data.rlog
@@ -281,6 +290,16 @@ package bzd_tracker_ref_pkg;
         end
         default: return 0;
       endcase
+    endfunction
+
+    // Region victim acknowledgement of a pending block whose BackInv has not left
+    function bit early(bzd_ack_t a);
+      tracker_t t = trk[a.tracker];
+      bit [3:0] block = a.addr[3:0];
+      if (!t.active || a.gen != t.gen || t.data.kind != TRK_EVICT_REGION) return 0;
+      if (a.opcode == OP_INVACK) return (a.mask & t.pending_blocks & ~t.sent_blocks) != 0;
+      if (a.opcode == OP_WBDATA) return t.pending_blocks[block] && !t.sent_blocks[block];
+      return 0;
     endfunction
 
     // Apply an accepted acknowledgement
@@ -565,7 +584,15 @@ package bzd_tracker_ref_pkg;
           reject_count.push_back(r);
           stat_rejected++;
           if (trk[s.ack.tracker].gen_known && s.ack.gen != trk[s.ack.tracker].gen) stat_stale_gen++;
+          if (early(s.ack)) stat_early_rejected++;
         end
+      end
+
+      // Count a BackInv report for acknowledgements from the next cycle on
+      if (s.sent_valid) begin
+        stat_sent_reports++;
+        if (trk[s.sent_tid].active && trk[s.sent_tid].gen == s.sent_gen)
+          trk[s.sent_tid].sent_blocks |= s.sent_mask;
       end
 
       // Check the follow-ups of this cycle
@@ -615,6 +642,9 @@ package bzd_tracker_ref_pkg;
         retired = (retired < 0) ? 0 : candidates.size();
       end
       for (int i = 0; i < retired; i++) retiring[candidates[i]] = 1;
+      check(s.retiring == (retired > 0), c, $sformatf(
+            "retiring %0d with %0d trackers retiring in the cycle", s.retiring, retired));
+      check(retired <= 1, c, $sformatf("%0d trackers retire in one cycle", retired));
       foreach (candidates[i]) begin
         int id = candidates[i];
         if (!retiring[id] && c - trk[id].done_cycle >= RETIRE_MAX)
@@ -623,6 +653,8 @@ package bzd_tracker_ref_pkg;
       end
       foreach (retiring[i]) begin
         if (!retiring[i]) continue;
+        check(trk[i].done_cycle < c, c, $sformatf(
+              "tracker %0d retires in cycle %0d, the cycle of its last message", i, c));
         check(trk[i].zero_events == 1 || (trk[i].data.count == 0 && trk[i].zero_events == 0), c,
               $sformatf(
               "tracker %0d retires with its count reaching zero %0d times", i, trk[i].zero_events));
@@ -700,6 +732,7 @@ package bzd_tracker_ref_pkg;
       trk[id].compack_seen = 0;
       trk[id].pending_cores = data.pending_cores;
       trk[id].pending_blocks = data.pending_blocks;
+      trk[id].sent_blocks = '0;
       trk[id].count = data.count;
       trk[id].follow_owed = 0;
       trk[id].zero_events = 0;
@@ -776,6 +809,9 @@ package bzd_tracker_ref_pkg;
                ));
         else if (rq[shown].ready_max == NEVER || rq[shown].ready_max > rq[shown].ready_min)
           rq[shown].ready_max = rq[shown].ready_min;
+        check(s.rq_pair == (rq[shown].wait_on.kind == WAIT_FREE), c, $sformatf(
+              "rq_pair %0d for an entry that waited on %s", s.rq_pair, wait_text(rq[shown].wait_on)
+              ));
         if (rq[shown].id_known) begin
           check(rq[shown].id == s.rq_id, c, $sformatf(
                 "retry entry id %0d, expected %0d", s.rq_id, rq[shown].id));
