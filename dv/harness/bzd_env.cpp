@@ -293,8 +293,7 @@ void Env::drive_inputs() {
     }
   };
   present(request_in_, mesh.request_port);
-  raw_driven_ = !response_in_.active && !raw_response.empty() && !in_reset_;
-  if (!raw_driven_) present(response_in_, mesh.response_port);
+  present(response_in_, mesh.response_port);
   top.req_in_valid = request_in_.active;
   top.req_in_head = request_in_.active && request_in_.next == 0;
   top.req_in_tail = request_in_.active && request_in_.next + 1 == request_in_.flits.size();
@@ -303,12 +302,6 @@ void Env::drive_inputs() {
   top.rsp_in_head = response_in_.active && response_in_.next == 0;
   top.rsp_in_tail = response_in_.active && response_in_.next + 1 == response_in_.flits.size();
   write_flit(top.rsp_in_flit, response_in_.active ? response_in_.flits[response_in_.next] : 0);
-  if (raw_driven_) {
-    top.rsp_in_valid = 1;
-    top.rsp_in_head = raw_response.front().head;
-    top.rsp_in_tail = raw_response.front().tail;
-    write_flit(top.rsp_in_flit, raw_response.front().flit);
-  }
 
   // Credits, at most one per port per cycle
   snoop_credit_pin_ = !in_reset_ && !snoop_credit_times_.empty() && snoop_credit_times_.front() <= cycle_;
@@ -468,10 +461,7 @@ void Env::process_edge() {
       model.request(cycle_, msg);
     }
   }
-  if (sample_.response_in && raw_driven_) {
-    raw_response.pop_front();
-    note_progress();
-  } else if (sample_.response_in) {
+  if (sample_.response_in) {
     ++stats.flits[4];
     if (++response_in_.next == response_in_.flits.size()) {
       response_in_.active = false;

@@ -319,14 +319,6 @@ class Env {
   bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
   uint64_t unique_value() { return ++store_counter_; }
 
-  // Response-in flits driven as given, ahead of queued messages, to test framing. The model is not told.
-  struct RawFlit {
-    Flit flit;
-    bool head;
-    bool tail;
-  };
-  std::deque<RawFlit> raw_response;
-
   // Hostile acknowledgements
   void inject_stray_ack();
   void schedule_duplicate(const Message& ack, int delay);
@@ -401,7 +393,6 @@ class Env {
   };
   Inbound request_in_;
   Inbound response_in_;
-  bool raw_driven_ = false;
 
   // Credit returns in flight, per port
   std::deque<uint64_t> snoop_credit_times_;

@@ -121,8 +121,8 @@ bool response_in_framing(uint64_t seed) {
   ack.dst = env.knobs.home_id;
   ack.addr = other;
   std::printf("  response in: reserved opcode with head and tail, then an InvAck flit without head\n");
-  env.raw_response.push_back({encode_header(reserved), true, true});
-  env.raw_response.push_back({encode_header(ack), false, true});
+  env.raw_response.push_back({true, true, encode_header(reserved)});
+  env.raw_response.push_back({false, true, encode_header(ack)});
   env.run_until([&] { return env.raw_response.empty(); }, 200, "the raw flits");
   env.run(20);
 

@@ -19,6 +19,7 @@ task automatic case_wbdata_mask_ignored();
   d.pending_blocks = (GROUP_BLOCKS'(1) << (first + 2)) | (GROUP_BLOCKS'(1) << (first + 5));
   d.count = 8'd2;
   s5_alloc(d, tid, gen);
+  report_backinvs(tid, gen, d.pending_blocks);
 
   // Send the written-back block with every mask bit set, then answer both BackInvs
   expect_ack(make_ack(OP_WBDATA, 12, tid, gen, base + 5, '1, 0), 1,
