@@ -55,8 +55,8 @@ compiled simulations and keeps the logs.
 Before any row, each test that the rows name is judged unmutated. ``make
 mutants`` runs it in ``build/mutants/baseline-TEST/``. ``make mutants-ci``
 reads the results that ``make test`` left in ``build/test/`` instead, and runs
-a test there only if it has no result. A test that fails unmutated would kill
-every mutant, so its rows are reported as untested.
+a test itself only when those results are missing. A test that fails unmutated
+would kill every mutant, so its rows are reported as untested.
 
 =============  ==============================================================================
 Result         Meaning
