@@ -313,3 +313,13 @@ m30    csr       control   and-to-or     killed           top_registers
 
 ``make mutants-ci`` itself was not run after ``make test`` on 8 cores, so its
 time above is an estimate from these row times.
+
+The table was run once more on the sources of commit ``249bbb6``, after later
+design changes had been merged. The rows of the unit tests gave the same
+results, except ``m08``, whose line is gone since the write buffer was
+rewritten. The eight rows of ``top_random`` and ``top_registers`` were
+untested there, because both tests fail unmutated on those sources: the
+harness finds an output active in the first cycle of reset for some random
+initial states (``top_random`` seeds 3 and 4 under the simulator,
+``top_registers`` seed 1 under Verilator). The status column still holds the
+results on commit ``4ea31d6``.
