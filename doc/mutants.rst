@@ -315,7 +315,8 @@ m30    csr       control   and-to-or     killed           top_registers
 time above is an estimate from these row times.
 
 The table was run once more on the sources of commit ``249bbb6``, after later
-design changes had been merged. The rows of the unit tests gave the same
+design changes had been merged, with one of the two identical definitions of
+``Mesh::clear`` in the harness removed so that it builds. The rows of the unit tests gave the same
 results, except ``m08``, whose line is gone since the write buffer was
 rewritten. The eight rows of ``top_random`` and ``top_registers`` were
 untested there, because both tests fail unmutated on those sources: the
