@@ -316,10 +316,12 @@ time above is an estimate from these row times.
 
 The table was run once more on the sources of commit ``249bbb6``, after later
 design changes had been merged, with one of the two identical definitions of
-``Mesh::clear`` in the harness removed so that it builds. The rows of the unit tests gave the same
-results, except ``m08``, whose line is gone since the write buffer was
-rewritten. The eight rows of ``top_random`` and ``top_registers`` were
-untested there, because both tests fail unmutated on those sources: the
+``Mesh::clear`` in the harness removed so that it builds. The rows of the
+unit tests gave the same results, except ``m08``, whose line is gone since the
+write buffer was rewritten. The lines of ``m01`` to ``m04`` are gone as well,
+since request in and response in now share one framer. The eight rows of
+``top_random`` and ``top_registers`` were reported untested there, because
+both tests fail unmutated on those sources: the
 harness finds an output active in the first cycle of reset for some random
 initial states (``top_random`` seeds 3 and 4 under the simulator,
 ``top_registers`` seed 1 under Verilator). The status column still holds the
