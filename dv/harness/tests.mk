@@ -2,7 +2,8 @@
 
 TOP_HARNESS_CPP := dv/model/bzd_ref_model.cpp dv/harness/bzd_env.cpp dv/harness/bzd_cache.cpp \
   dv/harness/bzd_tests.cpp dv/harness/bzd_races.cpp dv/harness/bzd_ackdelay.cpp dv/harness/bzd_cover.cpp \
-  dv/harness/bzd_murphi.cpp dv/harness/bzd_modes.cpp dv/harness/bzd_reset_tests.cpp dv/harness/bzd_compress.cpp
+  dv/harness/bzd_murphi.cpp dv/harness/bzd_modes.cpp dv/harness/bzd_reset_tests.cpp dv/harness/bzd_compress.cpp \
+  dv/harness/bzd_reg_cases.cpp
 TOP_HARNESS_SOURCES := -f rtl/bzd_sim.f -f rtl/bzd.f -f rtl/bzd_chk.f dv/harness/bzd_trace_mon.sv
 
 # Compile the generated design without optimization. It builds in about three minutes on two jobs, and the
@@ -32,7 +33,8 @@ $(foreach test,$(TOP_MODE_SUITES),$(eval $(test)_SEEDS := 1 2))
 
 # Groups that run the harness of top_random, to avoid building the design once per group
 TOP_SHARED_TESTS := top_directed top_perf top_throughput top_modes top_quiet top_races top_races16 top_storm \
-  top_folds top_early_invack top_murphi top_murphi_reset_mode top_reset top_compress
+  top_folds top_early_invack top_murphi top_murphi_reset_mode top_reset top_compress \
+  top_registers
 TOP_SHARED_TESTS += top_errors $(TOP_MODE_SUITES)
 TESTS += $(TOP_SHARED_TESTS)
 
@@ -63,6 +65,9 @@ top_murphi_reset_mode_ARGS := +test=murphi_reset_mode
 top_reset_ARGS := +test=reset
 top_reset_SEEDS := 1 2 3
 top_compress_ARGS := +test=compress
+
+# Rejected responses, the register map and a refused mode write
+top_registers_ARGS := +test=registers
 
 define top_shared_rule
 $(BUILD)/test/$(1)/$(2)/results: $(BUILD)/test/top_random/$(2)/results FORCE
