@@ -242,8 +242,10 @@ with its reason.
      - Any tracker claimed at S4 uses the rule of the eviction's second tracker
        (``lkp_credit_spare``). Recovery must park without writing when it finds
        no credit.
-     - The flush walk and recovery are not built yet. The rule is in the
-       pipeline notes.
+     - ``top_modes``, ``top_races16`` and the mode suites (flush steps claim
+       their tracker by ``lkp_credit_spare``, checked by the lookup checker's
+       credit assertions). Recovery is not built yet, and the rule for it is in
+       the pipeline notes.
    * - C4
      - With the credit released at S4, a credit was counted twice in the S5
        cycle, and a later request found no free id at S5.

@@ -70,8 +70,9 @@ search result, the captured matches and the decision table.
 
 The step takes the lowest way of the bypassed view that is valid, carries no
 uncorrectable error and is neither locked by the search nor locked or evicted
-by the decision in S5. It needs one tracker, and it reports retry when
-``free_count``, less the allocations of the decision in S5, is zero. An
+by the decision in S5. It needs one tracker, which it claims at S4 by the rule
+of an eviction's second tracker (``lkp_credit_spare``, see Tracker credits)
+and carries as a credit to S5. It reports retry when no credit is spare. An
 evicted way is written as all zeros through the new-way slot, so the younger
 steps of the same set see it as invalid through the normal bypass, and the
 eviction tracker is allocated in slot 0. The step writes no pseudo-LRU state

@@ -279,6 +279,8 @@ module bzd_lookup
       .corr(corr),
       .plru(plru),
       .free_count(srch.free_count),
+      .reserved(reserved),
+      .head_pair(head_pair),
       .flush_s5(flush_s5),
       .report_valid(vic.report_valid),
       .report_set(vic.report_set),

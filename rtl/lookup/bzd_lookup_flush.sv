@@ -16,6 +16,8 @@ module bzd_lookup_flush
     input logic [NUM_WAYS-1:0] corr,
     input logic [PLRU_W-1:0] plru,
     input logic [TRK_CNT_W-1:0] free_count,
+    input logic [RESERVED_W-1:0] reserved,
+    input logic head_pair,
     output bzd_lkp_s5_t flush_s5,
     output logic report_valid,
     output logic [SET_W-1:0] report_set,
@@ -27,7 +29,6 @@ module bzd_lookup_flush
   logic [NUM_WAYS-1:0] valid_ways;
   logic [NUM_WAYS-1:0] candidates;
   logic [NUM_WAYS-1:0] victim_way;
-  logic [1:0] ahead_allocs;
   logic short;
   logic evicts;
   logic [1:0] result;
@@ -52,9 +53,9 @@ module bzd_lookup_flush
   assign candidates = valid_ways & ~s4.way_lock & ~ahead_locks;
   assign victim_way = candidates & (~candidates + 1'b1);
 
-  // One tracker, after the allocations of the decision in S5
-  assign ahead_allocs = s5.decided ? (2'(s5.dec.need_tracker) + 2'(s5.evict)) : 2'd0;
-  assign short = free_count < TRK_CNT_W'(ahead_allocs) + TRK_CNT_W'(1);
+  // Claim one tracker by the rule of an eviction's second tracker, so that the credits of the
+  // lookups in flight stay covered
+  assign short = !lkp_credit_spare(free_count, reserved, head_pair);
   assign evicts = s4.valid && candidates != '0 && !short;
 
   always_comb begin
@@ -69,6 +70,7 @@ module bzd_lookup_flush
     flush_s5.valid = s4.valid;
     flush_s5.decided = evicts;
     flush_s5.key = s4.key;
+    flush_s5.key.credits = CREDIT_W'(evicts);
     flush_s5.new_way = evicts ? victim_way : '0;
     flush_s5.victim_way = evicts ? victim_way : '0;
     flush_s5.evict = evicts;
