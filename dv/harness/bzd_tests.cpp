@@ -794,12 +794,12 @@ bool throughput_point(uint64_t seed, const SweepPoint& point) {
 
 bool throughput(uint64_t seed) {
   static const SweepPoint points[] = {
-      {"occupancy about 32", 11, SetChoice::All},
-      {"occupancy about 60", 39, SetChoice::All},
-      {"occupancy about 64", 43, SetChoice::All},
-      {"occupancy about 96", 75, SetChoice::All},
-      {"occupancy about 128", 107, SetChoice::All},
-      {"occupancy about 192", 171, SetChoice::All},
+      {"occupancy about 32", 9, SetChoice::All},
+      {"occupancy about 60", 37, SetChoice::All},
+      {"occupancy about 64", 41, SetChoice::All},
+      {"occupancy about 96", 73, SetChoice::All},
+      {"occupancy about 128", 105, SetChoice::All},
+      {"occupancy about 192", 169, SetChoice::All},
       {"stride of four sets", 11, SetChoice::StrideOfFour},
       {"one-bank stream", 11, SetChoice::OneBank},
   };
