@@ -101,29 +101,31 @@ First review
        mapping while another slice still tracked the block.
      - critical
      - Two-phase switch with Error (wrong home) for late misrouted requests.
-     - Not built yet: ``top_modes`` is a known issue.
+     - ``top_modes`` (five mode changes under traffic with requests held across
+       each switch and re-sent to the new home), the ``top_suite_*`` runs
    * - R12
      - A reset of the slice alone desynchronized credits and decoded a PutM tail
        as a header.
      - major
      - Head and tail markers, drop until a head, credits reset with the link
        partners.
-     - ``tracker_unit`` and ``lookup_unit`` reset in mid-traffic. Top-level reset
-       tests are not built yet.
+     - ``top_reset`` (resets in traffic and inside a PutM, a WbData and a
+       FwdData, credits after reset), ``tracker_unit`` and ``lookup_unit``
    * - R13
      - The drain passed while a paced region eviction still had writebacks in
        flight.
      - major
      - Flush only when every tracker is idle and every Write has its WriteDone.
-     - Not built yet (drain).
+     - ``top_modes`` (a flush that ends with a full dirty 16-block region at
+       PACE 40 still writing back), the Flush assertion of the csr checker
    * - R14
      - A mode write in the first cycle after reset started a flush over
        unwritten sets.
      - minor
      - Nothing issues during the reset walk, and a mode write during it is
        refused.
-     - The refusal is built in the register block. The top-level test is not
-       built yet.
+     - ``top_reset`` and ``top_modes`` (a MODE write in the first cycle after
+       reset is refused with PSLVERR, counted and logged)
    * - R15
      - Legal Put crossings filled the error log and raised the interrupt.
      - minor
@@ -338,4 +340,77 @@ they hold.
      - ``top_perf``
    * - Drain before a mode change
      - Held requests complete as trackers retire, and none waits on the flush.
-     - Not built yet (drain).
+     - ``top_modes``
+
+Code review of the first build
+------------------------------
+
+A review of the RTL and the measured figures of the first complete build found
+the items below. The tracker-credit item is the change of the section above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - At an occupancy of 128 cycles the slice reached 0.468 requests per cycle
+       with four trackers idle, and the throughput test allowed a 5% margin.
+     - major
+     - Trackers credited at S1 (section above). The test measures to the
+       specification's window and resolution with no other margin.
+     - ``top_throughput`` (32, 60, 64, 96, 128 and 192 cycles, stride of four
+       sets, one-bank stream), ``lookup_unit`` credit rates
+   * - K2
+     - The write buffer held a whole 16-way row per slot, 87,228 of the
+       slice's 137,213 flip-flops.
+     - major
+     - One buffer shared by the four banks whose records hold only the written
+       ways (doc/array.rst). The change of architecture was reviewed like the
+       plan, see the next section.
+     - ``make synth`` (flip-flops of bzd_dirarray), ``lookup_unit`` (full
+       buffer, rewrites, youngest-record assertion), ``top_storm``
+   * - K3
+     - A fold was dropped when one of the two previous decisions to the set
+       changed its victim or its target way, so the slice evicted where lazy
+       merge folds.
+     - major
+     - Fold candidates are found at S3 on the entries patched with the decision
+       in S5, and S4 drops one only when the next decision replaced or emptied
+       its target.
+     - ``lookup_unit`` (fold after a change at gaps 1 and 2), ``top_folds``,
+       fold counts printed by ``top_random`` and ``top_storm``
+   * - K4
+     - A region victim accepted the owner's InvAck for a block whose paced
+       BackInv had not left, so a hostile early ack released a block the owner
+       held dirty and a later GetS read stale LLC data.
+     - critical
+     - Snoop out reports every BackInv it sends, and the screen accepts the
+       owner's InvAck or WbData only for a block both pending and sent. Anything
+       earlier is rejected (type 6).
+     - ``tracker_unit`` (early InvAck and WbData), ``top_early_invack``, tracker
+       checker assertions
+   * - K5
+     - An acknowledgement delayed past 256 reuses of its tracker could be
+       accepted.
+     - minor
+     - The specification states that screening holds for acknowledgements
+       accepted within 511 cycles of the snoop or grant (256 reuses of the
+       shortest two-cycle reuse period, less one), as a requirement on the
+       mesh and the cores.
+     - The harness checks every acknowledgement of every top-level test against
+       511 cycles and prints the longest.
+   * - K6
+     - The README gave storm figures that the make target no longer printed.
+     - minor
+     - Every figure is refreshed from the make target that measured it.
+     - ``make test-top_storm``
+   * - K7
+     - The request and response framers were near copies.
+     - minor
+     - One framer module instantiated on both inputs.
+     - ``top_registers`` (framing of response in), ``top_random``
