@@ -277,10 +277,10 @@ of the transaction. The generation of a tracker increases by one (modulo 256)
 at every allocation. Data carries the tracker and generation of its ReadSend or
 forward, and the requester's CompAck echoes tracker, generation and address.
 
-One tracker id can be allocated again two cycles after its previous allocation
-at the earliest. A CompAck can be screened in the cycle after the decision, the
-tracker retires in that cycle, and the decision of the next cycle can take its
-id. A generation can therefore recur 512 cycles after its previous use began.
+One tracker id is never allocated again sooner than two cycles after its
+previous allocation, because its CompAck or last acknowledgement cannot be
+screened before the cycle after the decision. A generation can therefore recur
+no sooner than 512 cycles after its previous use began.
 Screening tells the uses of a tracker apart only if every acknowledgement
 (InvAck, FwdAck, FwdData, WbData and CompAck) is screened no later than 511
 cycles after the snoop or grant that it answers left the slice. The mesh and
