@@ -572,7 +572,9 @@ for the addresses that it rebuilds from the directory.
    every WbData written to the LLC. A flush eviction never folds. The victim
    of a step is the lowest valid way of the set that no tracker has locked.
    When every remaining way of a set is locked, or no tracker is free, the set
-   is walked again later. Flush evictions are not lookups and do not count in
+   is walked again later. Steps of the walk overlap in the pipeline, so a flush
+   eviction can come from a set up to eight above the lowest set that still
+   holds a valid entry, but never further. Flush evictions are not lookups and do not count in
    CNT_LOOKUP. Their Inv and BackInv messages count in CNT_DIRINV.
 3. LLC flush. When the walk has left every set empty, every tracker is idle,
    the retry queue and the data buffers are empty and every Write has its

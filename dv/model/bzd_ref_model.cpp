@@ -1432,8 +1432,8 @@ void RefModel::evict_entry(uint64_t cycle, const Entry& victim) {
   }
 }
 
-// Internal lookups of the flush walk carry no request. Each names one entry that the walk must evict, in
-// increasing set order, and never folds.
+// Internal lookups of the flush walk carry no request. Each names one entry that the walk must evict, near
+// the lowest set that still holds an entry, and never folds.
 void RefModel::decide_internal(uint64_t cycle, const Decision& d) {
   if (!d.evict && !d.fold) return;
   if (phase_ != ModePhase::Flushing) {
@@ -1441,9 +1441,18 @@ void RefModel::decide_internal(uint64_t cycle, const Decision& d) {
     return;
   }
   if (d.fold) fail(cycle, "flush step folds: " + d.str());
-  if (d.set < flush_last_set_) {
-    fail(cycle, "flush step in set " + std::to_string(d.set) + " after the walk reached set " +
-                    std::to_string(flush_last_set_));
+
+  // Steps are pipelined, so the walk may evict a few sets above the lowest set that still holds an entry
+  int lowest = kSets;
+  for (const auto& entry : flush_entries_) {
+    if (!entry.walked) {
+      lowest = entry.set;
+      break;
+    }
+  }
+  if (d.set > lowest + kFlushWalkAhead) {
+    fail(cycle, "flush step in set " + std::to_string(d.set) + " while set " + std::to_string(lowest) +
+                    " still holds an entry");
   }
   flush_last_set_ = std::max(flush_last_set_, d.set);
   for (auto& entry : flush_entries_) {

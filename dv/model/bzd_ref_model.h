@@ -18,6 +18,10 @@ namespace bzd {
 constexpr int kCores = 128;
 constexpr int kWays = 16;
 constexpr int kSets = 1024;
+
+// Sets that a flush eviction may lie above the lowest set still holding an entry (interface specification,
+// "Modes")
+constexpr int kFlushWalkAhead = 8;
 constexpr int kTrackers = 64;
 constexpr int kGroupBlocks = 16;
 constexpr int kBlockWords = 8;
