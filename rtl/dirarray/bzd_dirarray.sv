@@ -69,6 +69,8 @@ module bzd_dirarray
   logic          [ NUM_WAYS-1:0] way_ue_body;
   logic          [ NUM_WAYS-1:0] way_ue_key;
   logic          [          1:0] report_ecc          [ NUM_WAYS];
+  logic          [    WAY_W-1:0] scrub_start;
+  logic          [    WAY_W-1:0] scrub_way;
 
   // Error events
   logic                          event_corrected;
@@ -192,15 +194,30 @@ module bzd_dirarray
   end
 
   // Offer one corrected way per lookup for write-back, so that a decision
-  // writes at most WB_LANES ways. The other corrected ways are returned
-  // corrected as ECC_OK and are written back by later lookups of the set.
+  // writes at most WB_LANES ways. The choice starts at the way after the last
+  // one offered, because a hard fault in a low way would otherwise hide every
+  // higher corrected way of its set. The other corrected ways are returned as
+  // ECC_OK and are written back by later lookups of the set.
   always_comb begin
+    logic [NUM_WAYS-1:0] from_start;
+    logic [NUM_WAYS-1:0] candidates;
+    logic [NUM_WAYS-1:0] below;
+    from_start = way_corrected & ~((NUM_WAYS'(1) << scrub_start) - 1'b1);
+    candidates = (from_start != '0) ? from_start : way_corrected;
+    scrub_way  = '0;
     for (int way = 0; way < NUM_WAYS; way++) begin
-      logic [NUM_WAYS-1:0] lower;
-      lower = (NUM_WAYS'(1) << way) - 1'b1;
+      below = (NUM_WAYS'(1) << way) - 1'b1;
+      if (candidates[way] && (candidates & below) == '0) scrub_way = WAY_W'(way);
       report_ecc[way] = s3_ecc[way];
-      if (way_corrected[way] && (way_corrected & lower) != '0) report_ecc[way] = ECC_OK;
+      if (way_corrected[way] && !(candidates[way] && (candidates & below) == '0))
+        report_ecc[way] = ECC_OK;
     end
+  end
+
+  // Advance the start past the offered way
+  always_ff @(posedge clk) begin
+    if (!rst_n) scrub_start <= '0;
+    else if (s3_valid && way_corrected != '0) scrub_start <= scrub_way + 1'b1;
   end
 
   assign arr.s3_valid = s3_valid;
