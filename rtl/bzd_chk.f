@@ -6,6 +6,7 @@ rtl/ingress/bzd_ingress_chk.sv
 rtl/lib/bzd_arb_rr_chk.sv
 rtl/lib/bzd_fifo_chk.sv
 rtl/lookup/bzd_lookup_chk.sv
+rtl/lookup/bzd_lookup_commit_chk.sv
 rtl/protocol/bzd_protocol_chk.sv
 rtl/tracker/bzd_retry_queue_chk.sv
 rtl/tracker/bzd_tracker_chk.sv

@@ -22,6 +22,9 @@ module bzd_dirarray_wbuf_chk
     input logic [    ROW_W-1:0] slot_row    [ WB_DEPTH],
     input logic [ WB_LANES-1:0] lane_probe  [ WB_DEPTH],
     input logic [ WB_LANES-1:0] probe_next  [ WB_DEPTH],
+    input logic                 probe_valid,
+    input logic [   BANK_W-1:0] probe_bank,
+    input logic [    ROW_W-1:0] probe_row,
     input logic [ WB_CNT_W-1:0] free_records
 );
 
@@ -34,6 +37,8 @@ module bzd_dirarray_wbuf_chk
   int                         way_selects     [ NUM_WAYS];
   logic                       probe_drained;
   logic                       rewrite_drained;
+  logic                       rewrite_drained_probed;
+  logic                       replaced_probed;
 
   // Stamp every record as it is captured
   always_ff @(posedge clk) begin
@@ -95,13 +100,19 @@ module bzd_dirarray_wbuf_chk
     end
   end
 
-  // Cover conditions of draining slots
+  // Cover conditions of draining slots, and probes of replaced lanes
   always_comb begin
-    probe_drained   = 1'b0;
-    rewrite_drained = 1'b0;
+    probe_drained          = 1'b0;
+    rewrite_drained        = 1'b0;
+    rewrite_drained_probed = 1'b0;
+    replaced_probed        = 1'b0;
     for (int slot = 0; slot < WB_DEPTH; slot++) begin
       if (drained[slot] && probe_next[slot] != '0) probe_drained = 1'b1;
       if (drained[slot] && replaced[slot] != '0) rewrite_drained = 1'b1;
+      if (drained[slot] && replaced[slot] != '0 && probe_valid && slot_bank[slot] == probe_bank
+          && slot_row[slot] == probe_row)
+        rewrite_drained_probed = 1'b1;
+      if (!allocate[slot] && (probe_next[slot] & replaced[slot]) != '0) replaced_probed = 1'b1;
     end
   end
 
@@ -148,12 +159,19 @@ module bzd_dirarray_wbuf_chk
     assert property (@(posedge clk) disable iff (!rst_n) way_selects[way] <= 1);
   end
 
+  // A capture in the S2 cycle of a lookup wins over the lane it replaces, even
+  // when that lane drains in the same cycle
+  a_replaced_lane_not_probed :
+  assert property (@(posedge clk) disable iff (!rst_n) !replaced_probed);
+
   c_low_free :
   cover property (@(posedge clk) disable iff (!rst_n) free_records <= WB_CNT_W'(2));
   c_rewrite :
   cover property (@(posedge clk) disable iff (!rst_n) rewrite);
   c_rewrite_draining :
   cover property (@(posedge clk) disable iff (!rst_n) rewrite_drained);
+  c_rewrite_draining_probed :
+  cover property (@(posedge clk) disable iff (!rst_n) rewrite_drained_probed);
   c_probe_draining :
   cover property (@(posedge clk) disable iff (!rst_n) probe_drained);
   c_drain_three_banks :
@@ -180,5 +198,8 @@ bind bzd_dirarray_wbuf bzd_dirarray_wbuf_chk u_bzd_dirarray_wbuf_chk (
     .slot_row    (slot_row),
     .lane_probe  (lane_probe),
     .probe_next  (probe_next),
+    .probe_valid (probe_valid),
+    .probe_bank  (probe_bank),
+    .probe_row   (probe_row),
     .free_records(free_records)
 );
