@@ -404,6 +404,180 @@ task automatic case_corrected_ways();
   check(second_writes[1], $sformatf("second lookup wrote ways %b, expected way 1", second_writes));
 endtask
 
+// Flip one body bit of the way that holds a reference entry of the set. The
+// write buffer must be empty, or a buffered record would cover the flip.
+task automatic flip_entry(bit [SET_W-1:0] set, ref_entry_t e);
+  bit [7:0] row = set[9:2];
+  while (arr.wb_free[0] != WB_CNT_W'(WB_DEPTH)) @(negedge clk);
+  inject_way = board.shadow_way(set, e);
+  check(inject_way >= 0, $sformatf("no way holds %s", entry_text(e)));
+  inject_bank = int'(set[1:0] ^ row[1:0] ^ row[3:2] ^ row[5:4] ^ row[7:6]);
+  inject_row  = int'(row);
+  inject_bit  = 68 + 100;
+  ->inject_now;
+  #1;
+  board.injected++;
+  $display("cycle %0d: corrected error in way %0d of set %0d, %s", cycle, inject_way, set,
+           entry_text(e));
+endtask
+
+// A decision D writes an entry with a corrected error, and a lookup L of the
+// same set issues one or two cycles later, before D's record reaches the
+// buffer. L reads the flip and reports the way as corrected. Its write-back
+// must not replace D's entry with the one read from the macro.
+//   extension: D extends the region entry of core 4 by block 1
+//   fold: D is a miss that folds an EM{3} block into the region entry of core 3
+//   sharer: D adds core 5 to the block entry S{1, 2}
+task automatic case_scrub_behind_decision(int gap, bit [SET_W-1:0] set, string kind);
+  bzd_req_t first;
+  bzd_req_t second = make_req(OP_PUTS, 9, block_addr(set, 25, 0));
+  ref_entry_t target;
+  decision_t d;
+  int index;
+  int corrected_before;
+  if (mode_rlog == 0 || (kind == "fold" && !mode_lazy)) return;
+
+  // Build the entry that D writes
+  case (kind)
+    "extension": begin
+      send(make_req(OP_GETS, 4, block_addr(set, 0, 0)));
+      settle();
+      index = board.dir.find_region_owner(set, block_addr(set, 0, 0), 7'd4);
+      first = make_req(OP_GETS, 4, block_addr(set, 0, 1));
+    end
+    "fold": begin
+      fold_set(set, '{0});
+      index = board.dir.find_region_owner(set, block_addr(set, 0, 1), 7'd3);
+      first = make_req(OP_GETS, 41, block_addr(set, 21, 0));
+    end
+    default: begin
+      send(make_req(OP_GETS, 1, block_addr(set, 0, 0)));
+      settle();
+      send(make_req(OP_GETS, 2, block_addr(set, 0, 0)));
+      settle();
+      index = -1;
+      foreach (board.dir.sets[set][k])
+        if (!board.dir.sets[set][k].region && board.dir.sets[set][k].base == block_addr(set, 0, 0))
+          index = k;
+      first = make_req(OP_GETS, 5, block_addr(set, 0, 0));
+    end
+  endcase
+  check(index >= 0, $sformatf("scrub behind %s at gap %0d: no entry to corrupt", kind, gap));
+  if (index < 0) return;
+  target = board.dir.sets[set][index];
+  flip_entry(set, target);
+
+  // D, then L, then the read-back of the macros
+  corrected_before = board.ev_totals["corrected"];
+  send_pair(first, second, gap, {"scrub behind ", kind});
+  d = first_decision_of(first);
+  check(d.cycle >= 0 && !d.parked && (kind != "fold" || d.fold), $sformatf(
+        "scrub behind %s at gap %0d: D %s", kind, gap, fold_outcome(d)));
+  settle();
+  check(board.ev_totals["corrected"] - corrected_before == 2, $sformatf(
+        "scrub behind %s at gap %0d: %0d corrected events, expected one each for D and L",
+        kind, gap, board.ev_totals["corrected"] - corrected_before));
+  dump_compare($sformatf("scrub behind %s at gap %0d", kind, gap));
+endtask
+
+// E and D write the same way of set s, and L reads s while E's record drains
+// in the cycle that D's record is captured. Issue E at t, D at t + 2 and L at
+// t + 5, with nothing else in flight: E is captured at the end of t + 4 and
+// drains in t + 6, because L reads the bank in t + 5, and D is captured at the
+// end of t + 6, which is L's S2 cycle. D clears block 0 again, so L must miss.
+int drain_rewrite_probes = 0;
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    for (int slot = 0; slot < WB_DEPTH; slot++) begin
+      if (u_dirarray.u_wbuf.drained[slot] && u_dirarray.u_wbuf.replaced[slot] != '0
+          && u_dirarray.u_wbuf.probe_valid && u_dirarray.u_wbuf.slot_bank[slot] == u_dirarray.u_wbuf.probe_bank
+          && u_dirarray.u_wbuf.slot_row[slot] == u_dirarray.u_wbuf.probe_row)
+        drain_rewrite_probes++;
+    end
+  end
+end
+
+task automatic case_capture_over_drain(bit [SET_W-1:0] set);
+  bzd_req_t extend = make_req(OP_GETS, 4, block_addr(set, 0, 1));
+  bzd_req_t put = make_req(OP_PUTE, 4, block_addr(set, 0, 0));
+  bzd_req_t probe = make_req(OP_GETS, 7, block_addr(set, 0, 0));
+  int start;
+  int seen_before;
+  if (mode_rlog == 0) return;
+  send(make_req(OP_GETS, 4, block_addr(set, 0, 0)));
+  settle();
+  while (arr.wb_free[0] != WB_CNT_W'(WB_DEPTH)) @(negedge clk);
+  seen_before = drain_rewrite_probes;
+  start = cycle + 2;
+  push_request(extend, start);
+  push_request(put, start + 2);
+  push_request(probe, start + 5);
+  repeat (16) @(negedge clk);
+  check(issue_cycle_of.exists(extend) && issue_cycle_of.exists(put) && issue_cycle_of.exists(probe)
+        && issue_cycle_of[put] - issue_cycle_of[extend] == 2
+        && issue_cycle_of[probe] - issue_cycle_of[extend] == 5,
+        "capture over drain: E, D and L did not issue at t, t + 2 and t + 5");
+  check(drain_rewrite_probes > seen_before,
+        "capture over drain: no capture replaced a draining lane of the probed set");
+  settle();
+  check(board.dir.find_region_owner(set, block_addr(set, 0, 0), 7'd7) >= 0
+        && board.dir.find_region_bit(set, block_addr(set, 0, 1)) >= 0,
+        "capture over drain: L did not miss on block 0");
+  dump_compare("capture over drain");
+endtask
+
+// A hard fault in way 2 and a single flip in way 9 of one set. Way 2 is
+// flipped again whenever it has been written back. Every lookup of the set
+// counts one corrected event, and way 9 must be written back within two
+// lookups, the number of corrected ways of the set.
+localparam int SCRUB_BANK = 3;
+localparam int SCRUB_ROW = 210;
+localparam int SCRUB_BIT = 150;
+
+task automatic case_scrub_fairness();
+  bit [SET_W-1:0] set = bank_set(SCRUB_BANK, SCRUB_ROW);
+  logic way2_clean;
+  logic way9_clean;
+  int lookups = 0;
+  int way9_lookups = -1;
+  fill_set(set, 0, 10, 60);
+  while (arr.wb_free[0] != WB_CNT_W'(WB_DEPTH)) @(negedge clk);
+  way2_clean = u_dirarray.gen_way[2].u_way.gen_bank[SCRUB_BANK].u_ram.gen_macro.gen_row[0].gen_column[0].u_macro.memory[SCRUB_ROW][SCRUB_BIT];
+  way9_clean = u_dirarray.gen_way[9].u_way.gen_bank[SCRUB_BANK].u_ram.gen_macro.gen_row[0].gen_column[0].u_macro.memory[SCRUB_ROW][SCRUB_BIT];
+  u_dirarray.gen_way[9].u_way.gen_bank[SCRUB_BANK].u_ram.gen_macro.gen_row[0].gen_column[0].u_macro.inject_flip(
+      SCRUB_ROW, SCRUB_BIT);
+  $display("cycle %0d: hard fault in way 2 and a soft error in way 9 of set %0d", cycle, set);
+
+  // Stale Puts read the set and change nothing but the corrected ways
+  for (int k = 0; k < 16; k++) begin
+    if (u_dirarray.gen_way[2].u_way.gen_bank[SCRUB_BANK].u_ram.gen_macro.gen_row[0].gen_column[0].u_macro.memory[SCRUB_ROW][SCRUB_BIT] == way2_clean)
+      u_dirarray.gen_way[2].u_way.gen_bank[SCRUB_BANK].u_ram.gen_macro.gen_row[0].gen_column[0].u_macro.inject_flip(
+          SCRUB_ROW, SCRUB_BIT);
+    send(make_req(OP_PUTS, 90, block_addr(set, 30 + k, 0)));
+    settle();
+    while (arr.wb_free[0] != WB_CNT_W'(WB_DEPTH)) @(negedge clk);
+    lookups++;
+    if (way9_lookups < 0 && u_dirarray.gen_way[9].u_way.gen_bank[SCRUB_BANK].u_ram.gen_macro.gen_row[0].gen_column[0].u_macro.memory[SCRUB_ROW][SCRUB_BIT] == way9_clean)
+      way9_lookups = lookups;
+    if (lookups >= 4 && way9_lookups >= 0) break;
+  end
+  $display("cycle %0d: way 9 written back after %0d lookups of the set", cycle, way9_lookups);
+  check(way9_lookups >= 1 && way9_lookups <= 2, $sformatf(
+        "way 9 written back after %0d lookups, expected at most 2 beside the hard fault in way 2",
+        way9_lookups));
+
+  // Clear the fault so that the read-back sees clean words
+  while (u_dirarray.gen_way[2].u_way.gen_bank[SCRUB_BANK].u_ram.gen_macro.gen_row[0].gen_column[0].u_macro.memory[SCRUB_ROW][SCRUB_BIT] != way2_clean
+         && lookups < 40) begin
+    send(make_req(OP_PUTS, 90, block_addr(set, 50, 0)));
+    settle();
+    while (arr.wb_free[0] != WB_CNT_W'(WB_DEPTH)) @(negedge clk);
+    lookups++;
+  end
+  board.expected_corrected += lookups;
+endtask
+
 // Measure conflict-free misses with every tracker held a fixed number of cycles. A request takes its
 // credit at issue and allocates four cycles later, and a retirement is credited at issue in its
 // own cycle, so the issue rate is exactly min(1, 64 / occupancy) in steady state. With a fixed
@@ -701,6 +875,14 @@ task automatic run_hazards();
   case_rates();
   case_retry_queue_hold();
   case_corrected_ways();
+  $display("cycle %0d: corrected write-backs behind same-set decisions", cycle);
+  for (int gap = 1; gap <= 2; gap++) begin
+    case_scrub_behind_decision(gap, SET_W'(800 + 4 * gap), "extension");
+    case_scrub_behind_decision(gap, SET_W'(801 + 4 * gap), "fold");
+    case_scrub_behind_decision(gap, SET_W'(802 + 4 * gap), "sharer");
+  end
+  case_capture_over_drain(SET_W'(830));
+  case_scrub_fairness();
   $display("cycle %0d: tracker credits at issue", cycle);
   case_credit_hold();
   case_credit_rate(60, 40);
