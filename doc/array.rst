@@ -81,9 +81,9 @@ uncorrectable, in which case copy B is used.
 ``ECC_UE_KEY``   both key copies uncorrectable
 ``ECC_UE_BODY``  body uncorrectable and the key says the entry is valid
 ``ECC_CORR``     any other nonzero syndrome in any of the three codewords,
-                 in the lowest such way of the set
+                 in the way chosen for write-back
 ``ECC_OK``       no error, the way was replaced by a buffered write, or a
-                 corrected way above the lowest
+                 corrected way other than the chosen one
 ================ ===========================================================
 
 Only one corrected way per lookup is reported as ``ECC_CORR``, because the
@@ -91,6 +91,16 @@ lookup writes back every way so marked and a write record has room for only
 one corrected way beside the ways that the decision changes. A corrected way
 reported as ``ECC_OK`` still carries its corrected entry, and a later lookup of
 the set writes it back.
+
+The choice rotates, so that a hard fault in one way cannot keep the other
+corrected ways of its set from being written back. The array holds a 4-bit
+scrub start, which is 0 after reset. A lookup chooses the first corrected way
+at or above the start, wrapping past way 15, and every lookup that reports a
+corrected way sets the start to the way after the chosen one. A set with ``n``
+corrected ways therefore has every one of them chosen within ``n`` lookups of
+the set that report a correction, as long as no lookup of another set reports
+one in between. The start is shared by all sets, so corrections in other sets
+can move it between two lookups of a set, and the bound then does not hold.
 
 A lost body in an invalid entry holds nothing, so it counts as corrected, and
 the write-back clears it. For ``ECC_UE_BODY`` the key of ``s3_entry`` is
@@ -123,7 +133,9 @@ captured at the end of its S5 cycle into the lowest free slot, with its ways
 packed into lanes from the lowest way up. A record with an empty way mask is
 ignored. A decision changes at most three ways (the hit way, the new or
 extended way and the fold target), and at most one corrected way is added for
-write-back, so four lanes are enough.
+write-back, so four lanes are enough. A lookup that finds an uncorrectable way
+will write only that way once recovery is built (see the lookup pipeline notes,
+section "Limits"), so recovery needs no fifth lane.
 
 When a captured way is already buffered for the same set, the older lane is
 dropped in the same cycle, so the new record holds the only copy. A set and
@@ -174,7 +186,10 @@ the end of the S2 cycle is included. Records captured later reach the lookup
 through its own decision bypass.
 
 A lane that drains in the lookup's S2 cycle is still selected, because the
-macro took it after the S1 read. Its slot counts as free only from the next
+macro took it after the S1 read, unless a record captured at the end of that
+cycle writes the same way. The capture takes priority and the draining lane is
+dropped from the select, so the lookup reads the newer entry and each way
+comes from one lane at most. Its slot counts as free only from the next
 cycle, so no capture can overwrite the lane before the lookup reads it at S3.
 This is the drain history, and it takes no slot of its own. A record drained
 in an earlier cycle is already in the macro word that S1 read, and no record of
@@ -214,10 +229,9 @@ one log record, with type ``ELOG_UE_KEY`` if any way lost its key, else
 record carries source 0xFF and address 0, because the array holds no home id
 from which to rebuild the block address.
 
-Note that a corrected word stays in the macro until its write-back is
-captured, two cycles after the S3 of the lookup that reports it, and later
-when a lower way of the set was corrected too. Every lookup of the set that
-issues before then sees the error again and counts it again.
+The rules by which these events are counted, and by which a corrected way is
+written back, are given in the interface specification, section
+"Uncorrectable errors".
 
 Error injection
 ---------------
@@ -249,7 +263,8 @@ the lanes of one record, that two slots always stay free, that the free count ma
 and way are held by at most one lane, that each bank drains its oldest record,
 that no macro is read and written in one cycle and no bank drains while S1
 reads it, that the walk lasts 256 cycles and nothing is offered during it, and
-that at most one way per lookup is reported as ``ECC_CORR``. For the patch,
+that at most one way per lookup is reported as ``ECC_CORR``, and that the probe
+never selects a lane that a capture of the same cycle replaces. For the patch,
 the array checker keeps its own copy of the youngest entry written to every
 way of every set. At S3 every way that reads without error, or with a
 corrected error in a valid entry, must equal that copy as it stood at the end

@@ -337,3 +337,86 @@ they hold.
    * - Drain before a mode change
      - Held requests complete as trackers retire, and none waits on the flush.
      - Not built yet (drain).
+
+Shared write buffer
+-------------------
+
+The per-bank write buffers of whole rows were replaced by one buffer of 10
+records of 4 lanes shared by the four banks, with a lane select at S2 in place
+of the drain history, one free count for the issue hold, and one corrected way
+written back per lookup (see the directory array notes, section "Write
+buffer"). The change was reviewed from the documents alone, like the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - Way 3 holds the region entry {b0} of core o with a corrected error. D
+       extends it to {b0, b1}, and a lookup L of the same set issued one or two
+       cycles later reads the old word and reports way 3 as corrected. If L
+       wrote the macro value back, its record would replace D's entry and b1
+       would become untracked. A fold target or an added sharer would be lost
+       the same way.
+     - critical
+     - None needed in the logic. A corrected way that either bypassed decision
+       writes loses its corrected flag at S3 or S4, so L does not write it
+       back, and L's view of the way is D's entry. The rule is now stated in
+       the lookup pipeline notes, and the commit checker asserts it.
+     - ``lookup_unit`` (scrub behind an extension, a fold and an added sharer
+       at gaps 1 and 2, with a read-back of the macros), commit checker
+   * - W2
+     - A hard fault in way 2 made it the lowest corrected way on every lookup,
+       so a single flip in way 9 was never written back and could grow into an
+       uncorrectable error.
+     - major
+     - The corrected way is chosen in turn, from a start that moves past the
+       way chosen by every lookup that reports a correction. A set with n
+       corrected ways has each of them written back within n such lookups,
+       while no other set reports a correction in between.
+     - ``lookup_unit`` (hard fault in way 2 and a flip in way 9, written back
+       within two lookups)
+   * - W3
+     - The interface did not say that a lookup writes back only one corrected
+       way, that CNT_CORR counts lookups, or when an error is counted again, so
+       a reference model could not predict CNT_CORR.
+     - minor
+     - The interface specification now gives the counting and write-back rules,
+       the exact count for spaced lookups and a range otherwise.
+     - ``lookup_unit`` (corrected event counts per case and over the run)
+   * - W4
+     - E and D write one way of set s. E's record drains in the S2 cycle of a
+       lookup L of s, in which D's record is captured. Selecting both lanes
+       would OR two entries, and keeping the draining lane would lose D's
+       write.
+     - major
+     - None needed in the logic. The capture drops the replaced lane from the
+       select in the same cycle, so L reads D's entry only. The array notes
+       now state the priority, and the buffer checker asserts it.
+     - ``lookup_unit`` (E, D and L issued at t, t + 2 and t + 5, D undoing
+       E's change so that L must miss), buffer checker
+   * - W5
+     - A GetS on a region bit that folds its victim writes three ways. With one
+       corrected way and the invalidation of an uncorrectable way in the same
+       set, the record would need five lanes.
+     - minor
+     - Recovery is not built, and no record writes an uncorrectable way today.
+       When it is built, a lookup that finds an uncorrectable way only
+       invalidates it, allocates the recovery tracker and parks its request
+       (lookup pipeline notes, section "Limits").
+     - commit checker (a record fits four lanes), buffer checker
+   * - W6
+     - The hazard list, the ``arr.wb_free`` row and the description of the
+       pipeline model still described per-bank buffers, merged records and a
+       two-cycle history, and implied that a stream to one set runs at one
+       lookup per cycle.
+     - minor
+     - The microarchitecture notes, the pipeline notes, the SECDED notes and
+       the protocol model notes now describe the shared buffer. A sustained
+       stream to one set is held to the one-bank budget.
+     - Document change only

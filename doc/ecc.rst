@@ -63,6 +63,17 @@ Note that ``single_o`` is also set for a flipped check bit. The data is then
 already correct, but the word must still be written back. Three or more flips
 can alias to a single-bit syndrome and be miscorrected, as with any SECDED code.
 
+Write-back
+----------
+
+A corrected word is written back whole, key copies and body, with fresh check
+bits. The directory array offers one corrected way per lookup for write-back,
+chosen in turn, and leaves the other corrected ways of the set to later
+lookups. The choice and the way the errors are counted are specified in the
+interface specification, section "Uncorrectable errors". A stuck bit is
+corrected again on every read, so it is written back each time it is chosen,
+and the rotation lets the other corrected ways of its set be chosen in between.
+
 Injecting errors
 ----------------
 

@@ -483,10 +483,35 @@ block of the region, in the mask. Each core writes back its dirty blocks of the
 mask and answers with one InvAck. The lock is released after the 128th InvAck.
 
 An uncorrectable body in an invalid entry loses nothing and counts as
-corrected. Errors are counted by the lookups that see them, so a lookup of the
-same set issued within two cycles after one that saw an error, before the
-corrected entry is written back, counts it again. ECC log records carry source
-0xFF.
+corrected. ECC log records carry source 0xFF.
+
+Errors are counted by the lookups that see them. ``CNT_CORR`` counts lookups,
+not ways. A lookup adds one to ``CNT_CORR`` and writes one log record when at
+least one way of its set reads with a correctable error, and adds one to
+``CNT_UNCORR`` when at least one way reads as uncorrectable. A lookup sees the
+set as the macros hold it with every write record of the lookups of that set
+issued three or more cycles before it applied. The records of the two lookups
+issued one and two cycles before it are still on their way, so a way that they
+rewrite reads with its old error and is counted again.
+
+A lookup writes back one corrected way, chosen as follows. The slice keeps a
+scrub start of 4 bits, which is 0 after reset. The lookup takes the first way
+with a correctable error at or above the start, wrapping past way 15, and the
+start then becomes the way after it. The start advances on every lookup that
+adds to ``CNT_CORR``, in any set. The write-back is dropped when one of the
+two lookups issued one and two cycles before writes the same way, because that
+record rewrites the way already. Every other way that a lookup rewrites for its
+decision is clean from then on. The other corrected ways of the set are left in
+the macros and are counted and written back by later lookups of the set.
+
+With these rules, ``k`` single-bit errors in distinct ways of one set add
+exactly ``k`` to ``CNT_CORR`` when the lookups of that set are issued three or
+more cycles apart and their decisions rewrite none of those ways (for example
+Puts that do not match). A way with a hard fault adds one for every lookup of
+its set. When lookups of the set are closer or their decisions rewrite the
+erroneous ways, ``k`` errors add at least ``ceil(k / 4)``, because a record
+rewrites at most four ways, and at most one for each lookup of the set issued
+before the last of those ways is rewritten.
 
 When both key copies are uncorrectable, the address of the entry is lost. The
 way is invalidated and the error is logged as uncontained (type 12), since no

@@ -85,7 +85,9 @@ arr.s3_*           S3      Per-way entries after correction and after patching w
                            to the requester). ``s3_plru`` is the set's pseudo-LRU state.
 arr.wr_*           S5      The decision's write record (set, ways, full new entries),
                            captured at the end of the cycle. ``plru_wr_*`` likewise.
-arr.wb_free        live    Free write-buffer slots per bank.
+arr.wb_free        live    Free write-buffer slots at the start of the cycle. The slots
+                           are shared by the four banks, so every bank reports the same
+                           count.
 srch.srch_*        S1      Block address, set, and the retry entry of a retried lookup.
 srch results       S3      Locks and older retry entries as of the S2 cycle, so including
                            every allocation and park captured by the end of the S1 cycle.
@@ -121,16 +123,21 @@ Hazards
 
 The five rules of the architecture are implemented as follows.
 
-1. Write-buffer patch. The array keeps, per bank, up to 8 pending write
-   records (one per decision, merged per set) and the record of the looked-up
-   set that drained into the macros during the lookup's S2 cycle. At S3 each
-   way is replaced by the youngest of these records that wrote it. Records that
-   drained earlier are already in the word that S1 read, because a read blocks
-   its bank's drain in the same cycle.
+1. Write-buffer patch. The array keeps one write buffer of 10 records for all
+   four banks. A record holds the written ways of one decision in up to four
+   lanes, and a capture drops any older lane of the same set and way, so each
+   way is buffered once. In the lookup's S2 cycle the array selects the lanes of
+   its set, including a lane that drains in that cycle unless a capture of the
+   same cycle replaces it. At S3 each selected lane replaces its way. Records
+   that drained earlier are already in the word that S1 read, because a read
+   blocks its bank's drain in the same cycle.
 2. Decision bypass. The lookup keeps the full entries written by the decision
    in S5 and by the decision that left S5 in the previous cycle. At S4 a lookup
    to the same set takes those entries for the ways they wrote and recomputes
-   the compare results of those ways. Fold candidates are found at S3 on the
+   the compare results of those ways. A corrected way that either decision
+   wrote is not written back by the younger lookup. The S4 loop covers
+   back-to-back lookups to one set, but a sustained stream to one set runs at
+   the one-bank rate of the budgets, since every lookup also writes that bank. Fold candidates are found at S3 on the
    entries patched with the older of the two decisions. At S4 a candidate is
    dropped only when the younger decision replaced or emptied its target.
 3. Lock broadcast. Every allocation and park at S5 is compared with the
@@ -148,8 +155,8 @@ The five rules of the architecture are implemented as follows.
    eviction tracker, or ready at once for a fold).
 5. Issue hold. S1 issues nothing during the reset walk, and nothing when free
    retry entries (for a new request), free egress decision slots (two snoop
-   slots per lookup) or free write slots of any bank are fewer than the lookups
-   in S2 to S5 plus the one being issued. While the oldest waiting entry waits
+   slots per lookup) or free slots of the shared write buffer are fewer than
+   the lookups in S2 to S5 plus the one being issued. While the oldest waiting entry waits
    for free trackers, no new request issues. Trackers are credited at S1: a
    GetS, GetM or Upgrade issues only while a tracker is free beyond the credits
    of the lookups in S2 to S5, counting the tracker that retires in the same

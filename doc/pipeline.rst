@@ -125,6 +125,14 @@ parks on the fold collision described below, and any other block of the region
 compares the same either way. The pseudo-LRU state is bypassed the same way as
 the entries.
 
+A corrected way that either bypassed decision writes is no longer corrected
+for this lookup. S3 clears the flag for the ways of the decision in S5, and S4
+clears it for the ways of the next one (``corr`` in ``bzd_lookup_bypass``).
+The lookup then does not write the way back, because the write-back would
+rewrite it with the entry read from the macro and undo the newer decision. The
+decision's own record rewrites the whole word, so the error is still removed.
+Both masks come from registers of S5, so the S4 loop is not lengthened.
+
 Locks and parks
 ---------------
 
@@ -182,8 +190,10 @@ Commit
 ------
 
 S5 drives the registered decision. The write record holds the changed ways and
-every way corrected at S3, so that a corrected word is written back even when
-the lookup parks. A new region entry is written with the region block index of
+the corrected way that the array chose, unless a bypassed decision writes it,
+so that a corrected word is written back even when the lookup parks. A
+write-back carries the entry of the S4 view, which for a way changed by this
+decision is its new entry. A new region entry is written with the region block index of
 its tag cleared, and an invalidated entry is written as all zeros. The tracker
 count of pending snoops is computed here from the registered targets, which
 keeps the population count out of S4.
@@ -210,13 +220,28 @@ lookups in flight from the issue handshakes alone and asserts the following:
 * the messages and write records pushed at S5 never exceed the free counts
   sampled at issue, less the pushes of the older lookups.
 
+``bzd_lookup_commit_chk.sv`` is also bound to ``bzd_lookup``. It asserts that a
+write record never writes back a corrected way that a record of the two cycles
+before wrote for the same set, that a decision changes at most three ways and
+writes back at most one, and that a record fits the four lanes of the write
+buffer.
+
 Limits
 ------
 
 An uncorrectable error on a way makes that way locked and never a match.
 Recovery (invalidation of the way and the recovery BackInv) is not built, so a
 block that such a way tracks is seen as untracked and a request for it can
-create a second entry.
+create a second entry. No record writes an uncorrectable way today, so a
+record holds at most the three changed ways and one write-back, and the
+commit checker asserts that it fits four lanes.
+
+Recovery must keep that bound. A lookup that finds an uncorrectable way must
+make no other change: it invalidates that one way (the lowest, if there are
+several), allocates the recovery tracker and parks its request, which is
+retried after the recovery. Its record then holds the invalidated way and at
+most one write-back. A lookup that finds no credit for the recovery tracker
+parks without writing, as the credit rules require.
 
 Internal operations (flush steps and scrubs) do not issue into S1, because no
 interface carries them to the lookup yet.

@@ -158,7 +158,13 @@ message model, two cores, two trackers and a retry queue of three entries. A
 lookup issued in cycle ``t`` is in S1 in ``t`` and in S5 in ``t+4``. The set is
 read at S1, and S5 captures a write record that waits in a write buffer of one
 record per way until a cycle without a read drains it into the array, after
-which it is kept in a history for two cycles. The decision itself is the same
+which it is kept in a history for two cycles. The history stands for the lane
+select of the slice, which keeps a lane that drains in a lookup's S2 cycle
+selected for its S3 unless a capture of that cycle replaces it. The slice
+keeps no record after that. A lookup whose read missed a record drained in its
+S2 cycle is the only one that needs it, and every older drain is in the word
+it read, so the longer history of the model selects the same records. The
+decision itself is the same
 directory decision as in the message model. Tracker allocation and parks happen
 at S5, as in the Pipeline timing section of the microarchitecture notes.
 
@@ -217,7 +223,9 @@ What it leaves out
 * Retirement while lookups are in flight. It can only remove a lock that a
   lookup sampled, which then parks and is ready at once.
 * Banks, ECC and correction writes, egress slots, the reset walk, internal
-  operations, the pseudo-LRU state and hostile requests.
+  operations, the pseudo-LRU state and hostile requests. A correction write
+  that meets a bypassed decision of its set is covered by the lookup testbench
+  instead, with a corrected error in the entry that the decision writes.
 * The issue hold never binds. A burst has at most three lookups and the retry
   queue three entries, and one set cannot fill the write buffer. A model run
   without the in-flight term of the hold explored the same states.
