@@ -29,12 +29,12 @@ module bzd_dirarray_wbuf_chk
 );
 
   int unsigned                captures;
-  int unsigned                stamp           [ WB_DEPTH];
+  int unsigned                stamp                  [ WB_DEPTH];
   logic        [WB_DEPTH-1:0] slot_live;
-  logic        [WB_DEPTH-1:0] oldest          [NUM_BANKS];
+  logic        [WB_DEPTH-1:0] oldest                 [NUM_BANKS];
   logic                       lane_clash;
   logic                       lane_bad_way;
-  int                         way_selects     [ NUM_WAYS];
+  int                         way_selects            [ NUM_WAYS];
   logic                       probe_drained;
   logic                       rewrite_drained;
   logic                       rewrite_drained_probed;

@@ -3,6 +3,7 @@
 module bzd_lookup_commit_chk
   import bzd_pkg::*;
   import bzd_lookup_pkg::*;
+  import bzd_dirarray_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -14,8 +15,6 @@ module bzd_lookup_commit_chk
     input logic [SET_W-1:0] wr_set,
     input logic [NUM_WAYS-1:0] wr_mask
 );
-
-  localparam int unsigned RECORD_LANES = 4;
 
   logic [NUM_WAYS-1:0] changed;
   logic [NUM_WAYS-1:0] scrub_only;
@@ -59,13 +58,15 @@ module bzd_lookup_commit_chk
 
   // A decision changes at most three ways, and at most one corrected way joins them
   a_changed_ways :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s5.valid |-> $countones(changed) <= RECORD_LANES - 1);
+  assert property (@(posedge clk) disable iff (!rst_n) s5.valid |-> $countones(
+      changed
+  ) <= WB_LANES - 1);
   a_one_scrub_way :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(scrub_only) <= 1);
   a_record_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid |-> $countones(wr_mask) <= RECORD_LANES);
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> $countones(
+      wr_mask
+  ) <= WB_LANES);
 
   c_scrub_behind_same_set :
   cover property (@(posedge clk) disable iff (!rst_n) scrub_only != '0 && newer != '0);
