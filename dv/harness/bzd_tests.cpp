@@ -14,6 +14,7 @@
 #include "bzd_env.h"
 #include "bzd_modes.h"
 #include "bzd_races.h"
+#include "bzd_reg_cases.h"
 #include "bzd_regs.h"
 #include "bzd_reset_tests.h"
 #include "verilated.h"
@@ -879,6 +880,7 @@ std::vector<TestCase> tests() {
   for (const auto& test : mode_tests()) list.push_back({test.name, test.run});
   for (const auto& test : reset_tests()) list.push_back({test.name, test.run});
   for (const auto& test : compress_tests()) list.push_back({test.name, test.run});
+  for (const auto& test : register_tests()) list.push_back({test.name, test.run});
   return list;
 }
 
@@ -902,6 +904,7 @@ const std::map<std::string, std::vector<std::string>>& groups() {
                  "race_locked_set"}},
       {"races16", {"race_full_region16"}},
       {"storm", {"storm_set", "storm_bank"}},
+      {"registers", {"response_in_rejects", "response_in_framing", "register_map"}},
   };
   return table;
 }

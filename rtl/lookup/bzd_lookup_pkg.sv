@@ -11,6 +11,7 @@ package bzd_lookup_pkg;
 
   // Key of one lookup, fixed at issue
   typedef struct packed {
+    logic flush;
     logic retried;
     logic [CREDIT_W-1:0] credits;
     logic [RQ_W-1:0] rq_id;
