@@ -892,14 +892,14 @@ void mode_sequence() {
   for (const auto& exp : bench.model.expectations(Port::Llc)) flush_waits |= exp.cmd.op == LLC_FLUSH;
   check(flush_waits, "the Flush is expected once the walk has started");
 
-  // Trace of the walk in set order, then one step out of order
-  bench.model.decide(bench.cycle++, flush_step(2, false, owned, 5));
-  bench.model.decide(bench.cycle++, flush_step(5, true, bench.addr(5, 0x120, 0), 1));
-  bench.model.decide(bench.cycle++, flush_step(9, false, shared, 0));
-  check(bench.failures.empty(), "walk steps in set order are accepted");
-  bench.model.decide(bench.cycle++, flush_step(3, false, bench.addr(3, 0x1, 0), 0));
-  check(bench.failures.size() == 2, "a step behind the walk and an unknown entry are caught");
+  // A step more than eight sets above the lowest set with an entry, then the walk in set order
+  bench.model.decide(bench.cycle++, flush_step(11, false, bench.addr(11, 0x1, 0), 0));
+  check(bench.failures.size() == 2, "a step far ahead of the walk and an unknown entry are caught");
   bench.failures.clear();
+  bench.model.decide(bench.cycle++, flush_step(5, true, bench.addr(5, 0x120, 0), 1));
+  bench.model.decide(bench.cycle++, flush_step(2, false, owned, 5));
+  bench.model.decide(bench.cycle++, flush_step(9, false, shared, 0));
+  check(bench.failures.empty(), "walk steps near the lowest set with an entry are accepted");
 
   // Snoops in reverse order, region BackInvs a PACE interval apart, each victim with its own tracker
   std::map<uint64_t, int> trackers;
