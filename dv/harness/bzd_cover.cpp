@@ -34,6 +34,25 @@ const char* race_case_name(int race) {
   return names[race];
 }
 
+const char* race_impossible(int race, const Mode& mode) {
+  switch (race) {
+    case RACE_VICTIM_SHARER:
+    case RACE_DEMOTION_PUT:
+      if (mode.rlog == 0) return "plain sparse mode has no region entries";
+      return nullptr;
+    case RACE_MERGE_LOCKED:
+    case RACE_FOLD_LOOKUP:
+    case RACE_FOLD_AFTER_INV:
+      if (mode.rlog == 0) return "plain sparse mode has no region entries to fold into";
+      if (!mode.lazy) return "lazy merge is off, so no block entry is folded";
+      return nullptr;
+    case RACE_FULL_REGION16:
+      if (mode.rlog < 4) return "a region holds fewer than 16 blocks";
+      return nullptr;
+    default: return nullptr;
+  }
+}
+
 void RaceCover::attach(Env& env) {
   env_ = &env;
   folds_lost_ = env.model.folds_lost();

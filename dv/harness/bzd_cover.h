@@ -30,6 +30,9 @@ enum RaceCase : int {
 
 const char* race_case_name(int race);
 
+// Why a mode can never reach a race case, or nullptr when it can
+const char* race_impossible(int race, const Mode& mode);
+
 // Counts every race case from the decision trace, snoop out and the model's transient state. It chains the
 // decision and snoop hooks that the test set before attach().
 class RaceCover {

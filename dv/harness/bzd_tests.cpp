@@ -81,6 +81,7 @@ struct RandomPlan {
   bool require_covers = true;
   bool chase_folds = false;
   bool lock_bursts = false;
+  bool staged_folds = false;
   std::vector<int> races;
 };
 
@@ -93,6 +94,230 @@ struct Chase {
   uint64_t cycle;
   Addr addr;
 };
+
+// A core whose messages to the home are slowed for a while, to hold back a CompAck. A hold with a line ends once
+// the core has filled it, since its CompAck has then left with the added latency.
+struct Held {
+  uint64_t until;
+  int core;
+  int extra;
+  Addr line = 0;
+  bool until_filled = false;
+};
+
+// Cycles between the starts of staged folds, of which two can run at once, and how much later their held CompAcks
+// arrive
+constexpr uint64_t kStagedFoldPeriod = 500;
+constexpr int kStagedFolds = 2;
+constexpr int kStagedFoldHold = 250;
+
+// Cycles that a staged fold waits for one step before it gives up
+constexpr uint64_t kStagedStepLimit = 3000;
+
+// Cycles from the owner's load to the miss when the fold target must be free. Requests for the set pass request
+// in in the order sent, so the owner's tracker has retired by the miss, while the other ways are still locked.
+constexpr uint64_t kFreeTargetGap = 150;
+
+// Builds, in a set that no other traffic uses, a block entry EM{owner} left by Invs to two sharers, then locks
+// every other way but one and lets the owner's region entry for the block's region take the last one. A miss
+// into the full set must then fold the block, since the block entry is the least recently used way. Every other
+// staged fold sends the miss right behind the owner's load and holds back its CompAck, so the fold target is
+// locked and the block is evicted instead. The cores involved send nothing else until the miss is decided.
+class StagedFold {
+ public:
+  explicit StagedFold(Env& env) : env_(env) {}
+
+  bool idle() const { return step_ == Step::Idle; }
+  bool reserves(int core) const {
+    return std::find(cores_.begin(), cores_.end(), core) != cores_.end();
+  }
+
+  // Starts in an unused set, with the fold target locked or free
+  int start(int set, bool target_locked, const std::vector<StagedFold>& others);
+
+  // Advances one cycle and returns the operations that it issued
+  int advance(std::vector<Held>& held, std::vector<Chase>& chases, const std::vector<StagedFold>& others);
+
+  // Outcomes over every staged fold
+  struct Tally {
+    int started = 0;
+    int folded = 0;
+    int evicted = 0;
+    int other = 0;
+    int abandoned = 0;
+  };
+  static Tally tally;
+
+ private:
+  enum class Step { Idle, SecondSharer, OwnerStore, Owned, OwnerTarget, Miss, Outcome };
+
+  int pick_core(const std::vector<StagedFold>& others) const;
+  void next(Step step) {
+    step_ = step;
+    since_ = env_.cycle();
+  }
+  void finish();
+
+  Env& env_;
+  Step step_ = Step::Idle;
+  uint64_t since_ = 0;
+  int set_ = 0;
+  int owner_ = -1;
+  int first_ = -1;
+  int second_ = -1;
+  bool target_locked_ = false;
+  Addr block_ = 0;
+  Addr base_ = 0;
+  Addr miss_ = 0;
+  std::vector<int> cores_;
+};
+
+StagedFold::Tally StagedFold::tally;
+
+int StagedFold::pick_core(const std::vector<StagedFold>& others) const {
+  for (int attempt = 0; attempt < 64; ++attempt) {
+    int core = env_.random(0, kCores - 1);
+    if (env_.caches[core]->outstanding() || env_.knobs.extra_to_home[core] >= kLockBurstHold) continue;
+    if (reserves(core)) continue;
+    bool taken = false;
+    for (const StagedFold& other : others) taken |= other.reserves(core);
+    if (!taken) return core;
+  }
+  return -1;
+}
+
+void StagedFold::finish() {
+  step_ = Step::Idle;
+  cores_.clear();
+}
+
+int StagedFold::start(int set, bool target_locked, const std::vector<StagedFold>& others) {
+  set_ = set;
+  target_locked_ = target_locked;
+  cores_.clear();
+  for (int index = 0; index < 3; ++index) {
+    int core = pick_core(others);
+    if (core < 0) {
+      cores_.clear();
+      return 0;
+    }
+    cores_.push_back(core);
+  }
+  owner_ = cores_[0];
+  first_ = cores_[1];
+  second_ = cores_[2];
+
+  // Two blocks of one region, one to share and one for the owner's region entry
+  int region_blocks = 1 << env_.model.mode().rlog;
+  int block = env_.random(0, region_blocks - 1);
+  int base = (block + env_.random(1, region_blocks - 1)) % region_blocks;
+  block_ = env_.address(set_, 0x600, block);
+  base_ = env_.address(set_, 0x600, base);
+  miss_ = env_.address(set_, 0x610, 0);
+  if (!env_.caches[first_]->load(block_, 2)) {
+    cores_.clear();
+    return 0;
+  }
+  ++tally.started;
+  next(Step::SecondSharer);
+  return 1;
+}
+
+int StagedFold::advance(std::vector<Held>& held, std::vector<Chase>& chases, const std::vector<StagedFold>& others) {
+  const RefModel& model = env_.model;
+  uint64_t now = env_.cycle();
+  if (step_ == Step::Idle) return 0;
+  if (now - since_ > kStagedStepLimit) {
+    std::printf("  staged fold in set %d abandoned at step %d\n", set_, static_cast<int>(step_));
+    ++tally.abandoned;
+    finish();
+    return 0;
+  }
+  BlockRecord record = model.record(block_);
+  switch (step_) {
+    // Second sharer and the owner's GetM, one cycle apart, so that request in takes them in this order
+    case Step::SecondSharer:
+      if (!env_.caches[second_]->load(block_, 2)) return 0;
+      next(Step::OwnerStore);
+      return 1;
+    case Step::OwnerStore:
+      if (!env_.caches[owner_]->store(block_, 2)) return 0;
+      next(Step::Owned);
+      return 1;
+
+    // Fill every way but one with misses whose CompAcks are held back
+    case Step::Owned: {
+      if (env_.caches[owner_]->busy(block_) || model.block_locked(block_)) return 0;
+      if (record.state != DirState::EM || record.owner != owner_) {
+        std::printf("  staged fold in set %d abandoned, the block is %s after the owner's store\n", set_,
+                    record.str().c_str());
+        ++tally.abandoned;
+        finish();
+        return 0;
+      }
+      int missing = kWays - 1 - model.set_occupancy(set_);
+      size_t kept = cores_.size();
+      std::vector<int> fills;
+      for (int index = 0; index < missing; ++index) {
+        int core = pick_core(others);
+        if (core < 0) {
+          cores_.resize(kept);
+          return 0;
+        }
+        fills.push_back(core);
+        cores_.push_back(core);
+      }
+      for (int index = 0; index < missing; ++index) {
+        int core = fills[static_cast<size_t>(index)];
+        Addr line = env_.address(set_, 0x601 + static_cast<uint32_t>(index), 0);
+        env_.caches[core]->load(line, 2);
+        held.push_back({now + kStagedStepLimit, core, env_.knobs.extra_to_home[core], line, true});
+        env_.knobs.extra_to_home[core] += kStagedFoldHold;
+      }
+      next(Step::OwnerTarget);
+      return missing;
+    }
+
+    // The owner's region entry takes the last free way and becomes the most recently used
+    case Step::OwnerTarget:
+      if (!env_.caches[owner_]->load(base_, 2)) return 0;
+      if (target_locked_) {
+        held.push_back({now + kStagedStepLimit, owner_, env_.knobs.extra_to_home[owner_], base_, true});
+        env_.knobs.extra_to_home[owner_] += kStagedFoldHold;
+      }
+      next(Step::Miss);
+      return 1;
+
+    // Miss into the full set, then a lookup of the block one to four cycles behind it
+    case Step::Miss: {
+      if (!target_locked_ && now - since_ < kFreeTargetGap) return 0;
+      int core = pick_core(others);
+      if (core < 0) return 0;
+      bool sent = env_.chance(0.5) ? env_.caches[core]->load(miss_, 2) : env_.caches[core]->store(miss_, 2);
+      if (!sent) return 0;
+      cores_.push_back(core);
+      if (!target_locked_) chases.push_back({now + static_cast<uint64_t>(env_.random(1, 4)), block_});
+      next(Step::Outcome);
+      return 1;
+    }
+
+    // Report what became of the block once the miss is decided
+    case Step::Outcome:
+      if (model.record(miss_).state == DirState::I) return 0;
+      std::printf("  staged fold in set %d, %s target: block %s\n", set_, target_locked_ ? "locked" : "free",
+                  record.str().c_str());
+      if (record.state == DirState::R && record.owner == owner_) {
+        ++tally.folded;
+      } else if (record.state == DirState::I) {
+        ++tally.evicted;
+      } else {
+        ++tally.other;
+      }
+      finish();
+      return 0;
+    default: return 0;
+  }
+}
 
 bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
   Knobs knobs;
@@ -113,8 +338,17 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
   if (!start(env)) return false;
   RaceCover races;
   races.attach(env);
-  for (int race : plan.races) races.require(race);
   std::printf("  %s\n", mode_summary(env.model.mode()).c_str());
+
+  // Require every race of the plan that the applied mode can reach
+  for (int race : plan.races) {
+    const char* reason = race_impossible(race, env.model.mode());
+    if (reason) {
+      std::printf("  race cover point \"%s\" not required, because %s\n", race_case_name(race), reason);
+      continue;
+    }
+    races.require(race);
+  }
 
   // Pick a few sets of many regions, and one favourite region per core
   std::vector<int> sets;
@@ -135,12 +369,17 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
   for (int& region : favourite) region = env.random(0, regions - 1);
 
   std::vector<Chase> chases;
-  struct Held {
-    uint64_t until;
-    int core;
-    int extra;
-  };
   std::vector<Held> held_cores;
+  std::vector<StagedFold> staged(kStagedFolds, StagedFold(env));
+  std::vector<int> staged_sets = sets;
+  uint64_t next_stage = kStagedFoldPeriod;
+  StagedFold::tally = {};
+  auto reserved = [&](int core) {
+    for (const StagedFold& stage : staged) {
+      if (stage.reserves(core)) return true;
+    }
+    return false;
+  };
   uint32_t bursts = 0;
   int issued = 0;
   uint64_t next_report = 1000;
@@ -153,13 +392,14 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
       }
       int owner = env.model.record(it->addr).owner;
       bool sent = false;
-      if (owner >= 0 && env.caches[owner]->state(it->addr) == LineState::E) {
+      if (owner >= 0 && env.caches[owner]->state(it->addr) == LineState::E && !reserved(owner)) {
         sent = env.caches[owner]->evict(it->addr, 2);
       } else {
         int core = env.random(0, kCores - 1);
         if (core == owner) core = (core + 1) % kCores;
         Cache& chaser = *env.caches[core];
-        sent = chaser.outstanding() < knobs.cache_outstanding && !chaser.busy(it->addr) && chaser.load(it->addr, 2);
+        sent = !reserved(core) && chaser.outstanding() < knobs.cache_outstanding && !chaser.busy(it->addr) &&
+               chaser.load(it->addr, 2);
       }
       if (sent) ++issued;
       it = chases.erase(it);
@@ -171,7 +411,8 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
       int taken = 0;
       for (int attempt = 0; attempt < 4 * kWays && taken < kWays; ++attempt) {
         int core = env.random(0, kCores - 1);
-        if (env.knobs.extra_to_home[core] >= kLockBurstHold || env.caches[core]->outstanding() >= knobs.cache_outstanding) {
+        if (env.knobs.extra_to_home[core] >= kLockBurstHold || env.caches[core]->outstanding() >= knobs.cache_outstanding ||
+            reserved(core)) {
           continue;
         }
         Addr addr = env.address(set, 0x300 + bursts * kWays + static_cast<uint32_t>(taken), 0);
@@ -183,8 +424,24 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
       }
       ++bursts;
     }
+    // Start a staged fold in an unused set now and then, alternating a free and a locked fold target
+    if (plan.staged_folds && env.model.mode().rlog > 0) {
+      for (StagedFold& stage : staged) issued += stage.advance(held_cores, chases, staged);
+      auto stage = std::find_if(staged.begin(), staged.end(), [](const StagedFold& each) { return each.idle(); });
+      if (env.cycle() >= next_stage && stage != staged.end()) {
+        int set;
+        do {
+          set = env.random(0, kSets - 1);
+        } while (std::find(staged_sets.begin(), staged_sets.end(), set) != staged_sets.end());
+        int sent = stage->start(set, StagedFold::tally.started % 2 == 1, staged);
+        if (sent) staged_sets.push_back(set);
+        issued += sent;
+        next_stage = env.cycle() + kStagedFoldPeriod;
+      }
+    }
     for (auto it = held_cores.begin(); it != held_cores.end();) {
-      if (it->until > env.cycle()) {
+      bool filled = it->until_filled && env.caches[it->core]->holds(it->line);
+      if (it->until > env.cycle() && !filled) {
         ++it;
         continue;
       }
@@ -193,7 +450,7 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
     }
 
     for (int core = 0; core < kCores && issued < plan.operations; ++core) {
-      if (!env.chance(plan.issue_rate)) continue;
+      if (!env.chance(plan.issue_rate) || reserved(core)) continue;
       Cache& cache = *env.caches[core];
       if (cache.outstanding() >= knobs.cache_outstanding) continue;
 
@@ -242,6 +499,11 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
   std::printf("  folds taken %llu, folds lost %llu (evicted where the fold target was locked or had just retired)\n",
               static_cast<unsigned long long>(env.model.cover(COV_FOLD)),
               static_cast<unsigned long long>(env.model.folds_lost()));
+  if (plan.staged_folds) {
+    const StagedFold::Tally& tally = StagedFold::tally;
+    std::printf("  staged folds: %d started, %d folded, %d evicted, %d other outcomes, %d abandoned\n",
+                tally.started, tally.folded, tally.evicted, tally.other, tally.abandoned);
+  }
   std::printf("  hostile messages:");
   for (int kind = 0; kind < kNumHostileKinds; ++kind) {
     std::printf("%s %s %llu", kind ? "," : "", hostile_name(kind), (unsigned long long)env.stats.hostile[kind]);
@@ -822,6 +1084,7 @@ std::vector<TestCase> tests() {
          RandomPlan plan;
          plan.chase_folds = true;
          plan.lock_bursts = true;
+         plan.staged_folds = true;
          plan.races = {RACE_VICTIM_SHARER, RACE_PUTM_BACKINV, RACE_PUT_FORWARD, RACE_MERGE_LOCKED,
                        RACE_FOLD_AFTER_INV, RACE_DEMOTION_PUT, RACE_UPGRADE_INV, RACE_ALTERNATING,
                        RACE_LOCKED_SET};
@@ -835,7 +1098,8 @@ std::vector<TestCase> tests() {
          plan.require_covers = false;
          plan.chase_folds = true;
          plan.lock_bursts = true;
-         plan.races = {RACE_VICTIM_SHARER, RACE_PUTM_BACKINV, RACE_PUT_FORWARD, RACE_FOLD_AFTER_INV,
+         plan.staged_folds = true;
+         plan.races = {RACE_VICTIM_SHARER, RACE_PUTM_BACKINV, RACE_PUT_FORWARD, RACE_MERGE_LOCKED, RACE_FOLD_AFTER_INV,
                        RACE_DEMOTION_PUT, RACE_UPGRADE_INV, RACE_ALTERNATING, RACE_LOCKED_SET};
          return random_traffic(seed, plan, "random_quiet");
        }},
