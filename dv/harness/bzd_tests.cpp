@@ -105,10 +105,10 @@ struct Held {
   bool until_filled = false;
 };
 
-// Cycles between the starts of staged folds, of which two can run at once, and how much later their held CompAcks
+// Cycles between the starts of staged folds, of which three can run at once, and how much later their held CompAcks
 // arrive
 constexpr uint64_t kStagedFoldPeriod = 500;
-constexpr int kStagedFolds = 2;
+constexpr int kStagedFolds = 3;
 constexpr int kStagedFoldHold = 250;
 
 // Cycles that a staged fold waits for one step before it gives up
@@ -149,7 +149,7 @@ class StagedFold {
   static Tally tally;
 
  private:
-  enum class Step { Idle, SecondSharer, OwnerStore, Owned, OwnerTarget, Miss, Outcome };
+  enum class Step { Idle, SecondSharer, FirstPut, OwnerStore, Owned, OwnerTarget, Miss, SecondMiss, Outcome };
 
   int pick_core(const std::vector<StagedFold>& others) const;
   void next(Step step) {
@@ -235,9 +235,15 @@ int StagedFold::advance(std::vector<Held>& held, std::vector<Chase>& chases, con
   }
   BlockRecord record = model.record(block_);
   switch (step_) {
-    // Second sharer and the owner's GetM, one cycle apart, so that request in takes them in this order
+    // Second sharer, the first one's PutE and the owner's GetM, one cycle apart, so that request in takes them in
+    // this order. The PutE crosses the FwdGetS of the demotion and leaves the first core a sharer.
     case Step::SecondSharer:
+      if (env_.caches[first_]->busy(block_) || env_.caches[first_]->state(block_) != LineState::E) return 0;
       if (!env_.caches[second_]->load(block_, 2)) return 0;
+      next(Step::FirstPut);
+      return 1;
+    case Step::FirstPut:
+      if (!env_.caches[first_]->evict(block_, 2)) return 0;
       next(Step::OwnerStore);
       return 1;
     case Step::OwnerStore:
@@ -297,6 +303,16 @@ int StagedFold::advance(std::vector<Held>& held, std::vector<Chase>& chases, con
       if (!sent) return 0;
       cores_.push_back(core);
       if (!target_locked_) chases.push_back({now + static_cast<uint64_t>(env_.random(1, 4)), block_});
+      next(target_locked_ ? Step::SecondMiss : Step::Outcome);
+      return 1;
+    }
+
+    // Behind an eviction every way is locked, so a second miss parks
+    case Step::SecondMiss: {
+      int core = pick_core(others);
+      if (core < 0) return 0;
+      if (!env_.caches[core]->load(env_.address(set_, 0x611, 0), 2)) return 0;
+      cores_.push_back(core);
       next(Step::Outcome);
       return 1;
     }
@@ -499,7 +515,9 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
   std::printf("  folds taken %llu, folds lost %llu (evicted where the fold target was locked or had just retired)\n",
               static_cast<unsigned long long>(env.model.cover(COV_FOLD)),
               static_cast<unsigned long long>(env.model.folds_lost()));
-  if (plan.staged_folds) {
+  if (plan.staged_folds && env.model.mode().rlog == 0) {
+    std::printf("  no staged folds, since plain sparse mode has no region entries\n");
+  } else if (plan.staged_folds) {
     const StagedFold::Tally& tally = StagedFold::tally;
     std::printf("  staged folds: %d started, %d folded, %d evicted, %d other outcomes, %d abandoned\n",
                 tally.started, tally.folded, tally.evicted, tally.other, tally.abandoned);
