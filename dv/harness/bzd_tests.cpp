@@ -118,8 +118,9 @@ constexpr uint64_t kStagedStepLimit = 3000;
 // in in the order sent, so the owner's tracker has retired by the miss, while the other ways are still locked.
 constexpr uint64_t kFreeTargetGap = 150;
 
-// Builds, in a set that no other traffic uses, a block entry EM{owner} left by Invs to two sharers, then locks
-// every other way but one and lets the owner's region entry for the block's region take the last one. A miss
+// Builds, in a set that no other traffic uses, a block entry EM{owner} left by Invs to two sharers, one of them
+// left by a PutE that crossed the demotion's FwdGetS. It then locks every other way but one and lets the owner's
+// region entry for the block's region take the last one. A miss
 // into the full set must then fold the block, since the block entry is the least recently used way. Every other
 // staged fold sends the miss right behind the owner's load and holds back its CompAck, so the fold target is
 // locked and the block is evicted instead. The cores involved send nothing else until the miss is decided.
