@@ -450,7 +450,8 @@ Some checks cannot run in some modes or are not reached at all, as follows.
 * In plain sparse mode and with lazy merge off, the directed case "fold then
   lookup" is skipped and prints ``SKIP``, and ``random`` does not require the
   cover points that the mode cannot reach (demotion and region eviction need
-  regions, fold needs regions and lazy merge).
+  regions, fold needs regions and lazy merge), nor the race cover points that
+  the mode cannot reach (see Race cover points).
 * The stale Get from the recorded owner (type 9) and malformed messages
   (type 4) are not injected, because the cache models never send them.
 * The corrected and uncorrectable interrupt classes and their log types are
@@ -604,16 +605,38 @@ The random tests also count the race cases of the corner-case list from what
 the harness sees on snoop out and in the decision trace, with the model's
 record of which transactions are still open. Each run prints every count and
 fails when a case that its traffic is configured to reach stays at zero.
-In ``top_random`` and ``top_quiet``, a miss or a demotion sent into a full
-set that holds a foldable block entry is followed, one to four cycles later,
-by the owner's PutE of that block when it is clean, or else by another
-core's load of it. This provokes folds whose target is locked. Every 2,000
-cycles sixteen cores also take new regions of one set and hold their CompAck
-back for 300 cycles, so that every way of that set is locked for a while. A
+A crossing is counted when the later message is parked or decided stale
+within 400 cycles of the snoop it crossed.
+
+In ``top_random``, ``top_quiet`` and the mode suites, three kinds of
+targeted traffic run beside the random loads and stores.
+
+* A miss or a demotion sent into a full set that holds a foldable block
+  entry is followed, one to four cycles later, by the owner's PutE of that
+  block when it is clean, or else by another core's load of it.
+* Every 2,000 cycles sixteen cores take new regions of one set and their
+  CompAcks are delayed by 200 cycles, so that every way of that set is locked
+  for a while.
+* Every 500 cycles, with at most three running at once, a staged fold starts
+  in a set that no other traffic uses. A core loads a block, and once it
+  holds the block in E a second core loads it and the first core's PutE
+  follows one cycle later, so the PutE crosses the FwdGetS of the demotion
+  and leaves the first core a sharer. A third core's GetM, one cycle behind,
+  invalidates both and leaves the block entry EM. Misses whose CompAcks are
+  delayed by 250 cycles then fill every way but one, and the owner's load of
+  another block of the region takes the last way with a new region entry. A
+  miss into the full set 150 cycles later folds the block, because the block
+  entry is now the least recently used way. Every other staged fold sends
+  the miss in the cycle after the owner's load and delays the owner's
+  CompAck, so the fold target is locked and the block is evicted instead. A
+  second miss follows one cycle later and parks, since every way of the set
+  is then locked. The cores of a staged fold send nothing else until the miss
+  is decided, and each staged fold prints what became of its block.
+
+Staged folds need region entries, so they do not run in plain sparse mode. A
 fold one to four cycles before a lookup of its block stays rare, because most
-folding lookups come out of the retry queue at a time that the traffic
-cannot choose. A crossing is counted when the later message is parked or
-decided stale within 400 cycles of the snoop it crossed.
+folding lookups are parked and come out of the retry queue at a time that the
+traffic cannot choose.
 
 ================================ ================================================ ======================
 Cover point                      Counted when                                     Required in
@@ -624,7 +647,7 @@ PutM crossing a BackInv          a PutM is parked or stale while its sender owes
                                  the BackInv of that block                        storm_bank
 PutM or PutE crossing a forward  a Put is parked or stale while its sender owes   top_random, top_quiet
                                  a FwdAck for that block
-merge target locked              an EM block victim with a fold target is         top_random
+merge target locked              an EM block victim with a fold target is         top_random, top_quiet
                                  evicted, because the target is locked or its
                                  transaction has just retired
 fold 1 to 4 cycles before a      a lookup of a folded block is decided 1 to 4     none (reached by some
@@ -643,6 +666,45 @@ full 16-block region victim      a region victim has 16 present blocks          
                                                                                   size 16, see
                                                                                   top_races16)
 ================================ ================================================ ======================
+
+The mode suites run the plan of ``top_random``. Its ``random`` test drops the
+cases that the applied mode cannot reach and prints each of them with its
+reason. Region sizes 2 to 16 and hashing keep every case.
+
+=================== =============================================== ==================================
+Applied mode        Cases not required                              Reason
+=================== =============================================== ==================================
+region size 1       second sharer while its region is the victim,   there are no region entries, so
+                    demotion with the owner's Put in flight, merge  nothing is demoted, evicted as a
+                    target locked, fold of a block left in EM by    region or folded
+                    Invs
+lazy merge off      merge target locked, fold of a block left in    no block entry is ever folded
+                    EM by Invs
+=================== =============================================== ==================================
+
+The counts below were measured with the seeds of each entry, where random N
+is ``top_random`` and quiet N is ``top_quiet`` with seed N. Both simulators
+gave the same counts. The last column is the lowest count over the twelve
+runs of the mode suites that require the case. Fold 1 to 4 cycles before a
+lookup was reached 0 to 4 times per run.
+
+================================ ======== ======== ======== ======== ======== ======== ========
+Cover point                      random 1 random 2 random 3 random 4 quiet 1  quiet 2  suites
+================================ ======== ======== ======== ======== ======== ======== ========
+second sharer while its region   412      460      411      487      477      430      108
+is the victim
+PutM crossing a BackInv          34       45       58       27       36       25       28
+PutM or PutE crossing a forward  53       50       51       54       61       55       12
+merge target locked              8        10       9        7        8        7        7
+fold of a block left in EM by    10       11       14       13       11       12       7
+Invs
+demotion with the owner's Put    45       46       43       43       37       43       36
+in flight
+Upgrade crossing an Inv          21       23       24       37       37       23       11
+two cores alternating stores in  187      213      196      206      221      247      103
+one region
+every way of a set locked        19       18       27       19       19       20       17
+================================ ======== ======== ======== ======== ======== ======== ========
 
 The directed tests reach every case on their own: ``top_races``,
 ``top_races16``, ``top_directed`` (fold then lookup), ``top_folds`` and the
