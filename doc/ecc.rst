@@ -6,14 +6,14 @@ double-error-detecting code. The code is built by ``bzd_secded_pkg`` and used
 through three combinational modules, so that the syndrome can be formed in the
 read stage and the correction applied in the stage after it.
 
-=================  ==========================  ===============================================
-Module             Inputs                      Outputs
-=================  ==========================  ===============================================
-``bzd_secded_enc`` ``data_i``                  ``code_o``
-``bzd_secded_syn`` ``code_i``                  ``syndrome_o``
-``bzd_secded_fix`` ``code_i``, ``syndrome_i``  ``data_o``, ``single_o`` (corrected),
-                                               ``double_o`` (uncorrectable)
-=================  ==========================  ===============================================
+==================  ==========================  ===============================================
+Module              Inputs                      Outputs
+==================  ==========================  ===============================================
+``bzd_secded_enc``  ``data_i``                  ``code_o``
+``bzd_secded_syn``  ``code_i``                  ``syndrome_o``
+``bzd_secded_fix``  ``code_i``, ``syndrome_i``  ``data_o``, ``single_o`` (corrected),
+                                                ``double_o`` (uncorrectable)
+==================  ==========================  ===============================================
 
 Widths
 ------

@@ -398,6 +398,88 @@ once per simulator. The status is from the last run before this landing. An
 entry that fails stays in the suite and is listed, with its reason, in
 dv/known_issues.txt, so ``make test`` reports it apart and does not fail on it.
 
+====================== ========== ================================================ ===========
+Entry                  Seeds      What it covers                                   Status
+====================== ========== ================================================ ===========
+model_ref              1          Requests table, screening, evictions, folds,     passes
+                                  pacing, checks that must fire (plain and with
+                                  the sanitizers)
+top_random             1 2 3 4    4,000 loads, stores and evictions over ten sets  passes
+                                  of twelve regions, 1% hostile messages
+                                  (duplicate and stray acks, PutM from a
+                                  non-owner, Upgrade from a former sharer), LLC
+                                  backpressure, late credits, skewed latency,
+                                  counters and error log against the model (R5,
+                                  R6, R15), requests that chase possible folds,
+                                  bursts that lock every way of a set, fold
+                                  counts and race cover points
+top_quiet              1 2        the same traffic without hostile messages and    passes
+                                  backpressure
+top_directed           1          same-set gaps of 1 to 4 for extension then Put,  passes
+                                  two misses for the last way, fold then lookup
+                                  (R1); same-block gaps of 1 to 4 behind GetM on S
+                                  and on R (R2); 2 to 48 GetM to one block with
+                                  same-bank traffic (R3); CompAck before FwdAck
+                                  (R4); Puts from sharers (R5); delayed and
+                                  stale-generation acks (R6)
+top_perf               1          lookup and first-flit latency on free ports and  passes
+                                  beside writebacks (R8)
+top_throughput         1          throughput sweep at occupancy 32, 60, 64, 96,    passes     
+                                  128 and 192 with per-port use (R8, R9, R16)
+                                  and the one-bank stream (R10)
+top_modes              1 2        register sequence: MODE write in the first       passes     
+                                  cycle after reset (R14), reset values, region
+                                  sizes above 16 and writes during the drain and
+                                  while flushed refused, commits outside flushed
+                                  ignored; reset during the drain and while
+                                  flushed; a flush that ends with a full dirty
+                                  16-block region at PACE 40 still writing back
+                                  (R13); five mode changes under random traffic
+                                  with 1% hostile messages, requests held at
+                                  request in across each switch and re-sent to the
+                                  stand-in home (R11)
+top_errors             1          error log one event at a time (reserved opcode,  passes
+                                  wrong class, misrouted, out-of-range requester,
+                                  unexpected ack, stale Put and Upgrade, response
+                                  in drops, refused MODE write) with type, source,
+                                  address, ERR_COUNT and overflow; W1C clear of
+                                  the log and of IRQ_STATUS; IRQ_EN per class;
+                                  counter clear by write; unmapped offsets
+top_suite_r1           1 2        ``random`` and the ``directed`` cases in plain   passes     
+                                  sparse mode (MODE 0x20), set through the mode
+                                  sequence after reset
+top_suite_r2           1 2        the same with 2-block regions (0x21)             passes     
+top_suite_r4           1 2        the same with 4-block regions (0x22)             passes     
+top_suite_r16          1 2        the same with 16-block regions (0x24)            passes     
+top_suite_hash         1 2        the same with hashed mapping (0x33)              passes     
+top_suite_nolazy       1 2        the same with lazy merge off (0x03)              passes     
+top_races              1 2        GetS 1 to 4 cycles behind its region's           passes
+                                  eviction; PutM crossing the BackInv of a block
+                                  or region victim; PutE and PutM crossing
+                                  FwdGetS and FwdGetM; fold target locked; full
+                                  dirty 8-block region victim at PACE 8;
+                                  demotion with the owner's Put 1 to 4 cycles
+                                  behind; Upgrade crossing an Inv; two cores
+                                  alternating stores in one region; every way of
+                                  a set locked; each with its cover points
+top_races16            1          full dirty 16-block region victims at PACE 8     passes     
+                                  and 20
+top_storm              1          128 cores stream private regions into one set    passes
+                                  (and into eight sets of one bank beside bursts
+                                  that fill the retry queue, R3) while two cores
+                                  alternate stores in one region, acks within 200
+                                  cycles, worst acceptance to completion at most
+                                  4,000 cycles, fold counts and race cover points
+top_folds              1          a miss whose victim is a foldable EM block       passes     
+                                  entry, one and two cycles behind the owner's
+                                  PutE into the fold target or behind a miss that
+                                  takes the set's last free way
+top_early_invack       1          early owner InvAcks for blocks of a paced        passes     
+                                  8-block region victim whose BackInv is not yet
+                                  sent, one block and every such block
+top_murphi             1          the protocol-model cases of                      passes     
+                                  ``dv/tests/cases`` at their region size of 2
+top_murphi_reset_mode  1          the same cases at the reset region size of 8     passes
 top_reset              1 2 3      three resets at random cycles of random traffic; passes
                                   resets inside a PutM, a WbData and a FwdData;
                                   register reset values; a MODE write and headers
@@ -406,44 +488,22 @@ top_reset              1 2 3      three resets at random cycles of random traffi
 top_compress           1          32,768 private blocks in whole regions at        passes
                                   region size 8 and in block-only mode
                                   (requirement 3)
-====================== ========== ================================================ ====
-======================== ======================================================
-Entry                    Reason for the failure
-======================== ======================================================
-top_throughput           at occupancy 96, 128 and 192 the slice stays below
-                         64 / occupancy (0.6459, 0.4880 and 0.3277), because a
-                         request that finds no free tracker parks and
-                         re-issues after the retirement instead of waiting at
-                         the ingress for a tracker credit
-top_folds                a miss one or two cycles behind the owner's PutE into
-                         the fold target evicts the foldable block entry with
-                         a BackInv instead of folding it
-top_early_invack         an early owner InvAck for a block whose BackInv is
-                         not yet sent is accepted, so the region lock is
-                         released before the last WbData, a waiting request
-                         is decided early and that store is lost, and with
-                         every such block acknowledged early the checker
-                         assertion ``a_region_entry_free`` fails
-top_murphi               every case starts with a change to region size 2,
-                         which stops at the MODE write like top_modes
-top_modes                a MODE write on an idle slice starts no drain, since
-                         the drain is not built, so STATUS never shows
-                         flushed
-top_races16              the 16-block region victims need the same mode
-                         change and stop there
-top_suite_*              each suite sets its mode first and stops there
-======================== ======================================================
+top_registers          1          response-in framing and rejected responses,      passes
+                                  register map, unmapped reads, refused MODE
+                                  writes only when refused
+tracker_fields         1          acknowledgement fields that a tracker must       passes
+                                  ignore (unused masks)
+====================== ========== ================================================ ===========
 
-A run of ``random`` and the directed group takes about 26 seconds per seed
-under either simulator in the reset mode, so the six suites at two seeds add
-about ten minutes of CPU time to ``make test``, and ``top_modes`` about four
-more. On 8 cores that is about two minutes of added time. These are estimates
-from the reset-mode runs, since the suites cannot pass before the mode
-sequence is built.
+The only entry of dv/known_issues.txt is the mutant ``m12`` (see the mutants
+document), which no test can catch.
 
-The top-level tests do not yet cover malformed flits, ECC injection and
-recovery (R7). ``top_modes`` resets the slice
-only while a drain runs on an idle slice and while it is flushed.
+The six mode suites at two seeds add about ten minutes of CPU time to
+``make test``, about two minutes on 8 cores.
+
+The top-level tests do not yet cover ECC injection and recovery (R7), or
+malformed flits on request in. ``top_modes`` resets the slice while a drain
+runs on an idle slice and while it is flushed, and ``top_reset`` in traffic.
 
 Some checks cannot run in some modes or are not reached at all, as follows.
 
