@@ -57,7 +57,7 @@ split_build = top=$${build%%/*}; params=$${build\#*/}; params=$${params//\// }
 
 help:
 	@echo "Targets:"
-	@echo "  ci           lint, elab and test, as CI runs them"
+	@echo "  ci           lint, elab, test, formal-ci and mutants-ci, as CI runs them"
 	@echo "  lint         Verilator -Wall and slang on the design, its checkers and the library"
 	@echo "  elab         synthesis lint of the design and the library"
 	@echo "  test         every unit and top-level test under the simulator and Verilator"
@@ -67,15 +67,18 @@ help:
 	@echo "  formal       SymbiYosys proofs of the tracker unit and their planted faults"
 	@echo "  mutants      planted one-line faults against their tests (doc/mutants.rst)"
 	@echo "  mutants-check  every mutant applies to a copy and builds"
+	@echo "  mutants-ci   every row of the mutant table against the results of make test"
 	@echo "  synth        synthesis of $(TOP) at the slow corner"
 	@echo "  clean        remove $(BUILD)/"
 	@echo "Variables: JOBS=$(JOBS) BUILD_JOBS=$(BUILD_JOBS) SEEDS (overrides every test's seeds)"
 
-# Run all three CI steps and report the tests last
+# Run every CI step, the mutants last since they judge each test from the results of make test
 ci:
 	@status=0; \
 	$(MAKE) --no-print-directory -k lint elab || status=1; \
 	$(MAKE) --no-print-directory test || status=1; \
+	$(MAKE) --no-print-directory formal-ci || status=1; \
+	$(MAKE) --no-print-directory mutants-ci || status=1; \
 	exit $$status
 
 # Lint
