@@ -18,13 +18,14 @@ Alternatives of Multi-grain Coherence Directories" (sections 3.3, 5 and 6).
                     | requests     | acks, data                          |
                +----v--------+  +--v-----------+  follow-ups   +---------v------+
                | bzd_lookup  |<>| bzd_tracker  |-------------->|  bzd_protocol  |--> snoop out
-               |  S1 .. S5   |  | 64 trackers  |               | decision table |--> response out
-               +-+-----+---+-+  | retry queue  |               | egress queues  |<-> LLC port
+               |  S1 .. S5   |  | 64 trackers  |<-- BackInv ---| decision table |--> response out
+               +-+-----+---+-+  | retry queue  |    sent       | egress queues  |<-> LLC port
                  |     |   |    +--------------+               +--^-------^-----+
      +-----------v-+ +-v---v-------+   S5 decisions -------------+       |
      | bzd_dirarray| |  bzd_evict  |---- paced BackInv ------------------+
      | 16 ways     | | victim/fold |
-     +-------------+ +-------------+          bzd_csr: APB, mode, counters, log
+     | write buffer| | flush walk  |     bzd_csr: APB, mode change, counters, log
+     +-------------+ +-------------+
 ```
 
 ## Features
@@ -32,16 +33,21 @@ Alternatives of Multi-grain Coherence Directories" (sections 3.3, 5 and 6).
 - Dual-grain entries selected by a per-way format bit, with same-set mapping so
   that one set read finds every block and region entry of a region.
 - Region sizes of 1, 2, 4, 8 or 16 blocks, plain or XOR-hashed home and set, and
-  lazy merge on or off, in a mode register (see the known issues for applying a
-  new mode).
+  lazy merge on or off, applied at run time through the slice's own drain,
+  flush walk, LLC Flush and the host's commit.
 - Demotion of a private region block when a second sharer arrives, and lazy fold
-  of an EM block entry into its owner's region entry on eviction.
+  of an EM block entry into its owner's region entry on eviction, judged on the
+  entries patched with the two previous decisions to the set.
 - A five-stage lookup pipeline at one lookup per cycle, with write-buffer patch,
   two-decision bypass, lock broadcast, victim collision and issue hold.
-- 64 transaction trackers with block and region locks, generation-screened
-  acknowledgements and an age-ordered 32-entry retry queue.
+- 64 transaction trackers credited at issue, with block and region locks,
+  generation-screened acknowledgements, an age-ordered 32-entry retry queue, and
+  owner acknowledgements accepted only after their BackInv has left.
 - Paced back-invalidation of region victims, with every writeback sent to the LLC.
-- SECDED on two copies of every key word and on every body word.
+- SECDED on two copies of every key word and on every body word, with corrected
+  ways written back one per lookup in rotating order.
+- One write buffer of 10 records shared by the four array banks, holding only
+  the ways that a decision writes.
 - Mesh ports of 16-byte flits with valid/ready and credits, a one-beat LLC port,
   and APB4 registers with event counters, an error log and an interrupt.
 
@@ -49,7 +55,7 @@ Alternatives of Multi-grain Coherence Directories" (sections 3.3, 5 and 6).
 
 | document | contents |
 | --- | --- |
-| doc/interface.rst | ports, flits, messages, protocol, ordering, errors, registers, reset |
+| doc/interface.rst | ports, flits, messages, protocol, ordering, errors, registers, modes, reset |
 | doc/microarchitecture.rst | units, interfaces, pipeline timing and hazards |
 | doc/pipeline.rst, doc/array.rst, doc/tracker.rst, doc/egress.rst, doc/evict.rst, doc/csr.rst, doc/ecc.rst | unit notes |
 | doc/design_review.rst | design-review findings and the tests that cover them |
@@ -67,58 +73,58 @@ make ci
 ```
 
 runs lint (Verilator -Wall and slang), elab (synthesis lint for latches, loops
-and undriven or multiply driven nets) and every unit and top-level test under
-the simulator and Verilator. `.ci/run` installs what is missing and calls it.
-`make help` lists the other targets: `model` (Murphi), `formal`, `synth` and
-`mutants`.
+and undriven or multiply driven nets), every unit and top-level test under the
+simulator and Verilator, the SymbiYosys proofs of the tracker unit and the
+planted faults of the mutant table. `.ci/run` installs what is missing and
+calls it. `make help` lists the other targets: `model` (Murphi) and `synth`.
 
 ## Measured results
+
+Figures are from seed 1 under Verilator unless the target says otherwise.
 
 | item | requirement | measured | make target |
 | --- | --- | --- | --- |
 | lookup | 5 cycles | 5 cycles (S1 to S5, S1 in the cycle after request-in acceptance) | `make test-top_perf` |
 | request to first outbound flit | at most 8 cycles | 6 cycles on snoop out, response out and LLC request | `make test-top_perf` |
-| throughput, occupancy 37 cycles | 1 request per cycle | 1.00 | `make test-top_throughput` |
-| throughput, occupancy 64 cycles | 1 request per cycle | 0.954 | `make test-top_throughput` |
-| throughput, occupancy 128 cycles | 64 / 128 = 0.50 | 0.468 (missed) | `make test-top_throughput` |
-| one-bank stream | half rate | 0.50 | `make test-top_throughput` |
-| storm, worst request completion | 4,000 cycles with acks within 200 | 502 cycles (one set), 594 cycles (one bank, retry queue full), PACE 8 | `make test-top_storm` |
-| clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, worst setup slack +6 ps, hold +12.9 ps at the fast corner | `make synth` |
-| size | | 659,714 cells, 271,256 um2, 137,213 flip-flops, 64 + 2 macros | `make synth` |
+| throughput, occupancy 32, 60 and 64 cycles | 1 request per cycle | 1.0000 | `make test-top_throughput` |
+| throughput, occupancy 96 cycles | 64 / 96 = 0.6667 | 0.6667 | `make test-top_throughput` |
+| throughput, occupancy 128 cycles | 64 / 128 = 0.5000 | 0.5000 | `make test-top_throughput` |
+| throughput, occupancy 192 cycles | 64 / 192 = 0.3333 | 0.3333 | `make test-top_throughput` |
+| one-bank stream | half rate | 0.5000 | `make test-top_throughput` |
+| storm, worst request completion | 4,000 cycles with acks within 200 | STORM_FIGURES | `make test-top_storm` |
+| compression, region size 8, 32,768 private blocks | no directory-induced invalidation | 0 | `make test-top_compress` |
+| compression, block-only mode, same trace | some | 16,384 | `make test-top_compress` |
+| longest acknowledgement delay in any test | 511 cycles (specification) | ACK_DELAY cycles | `make test` |
+| clock, ASAP7 slow corner | 360 MHz (2.78 ns) | SYNTH_SLACK | `make synth` |
+| size | | SYNTH_SIZE | `make synth` |
+| flip-flops of bzd_dirarray | at most 20,000 | SYNTH_ARRAY_FF | `make synth` |
 
-Throughput is met at 95% of min(1, 64 / occupancy). Figures are from seed 1
-under Verilator. Layout (`make pnr`) has not been run.
+Throughput is measured over whole groups of 64 requests from the 500th decided
+request, with occupancy counted from issue into S1 to the tracker's retirement
+(doc/interface.rst, "Performance"). The pass line is the target less one
+request over the window. Layout (`make pnr`) has not been run.
 
 ## Known issues
 
-- The drain, flush and commit sequence that applies a new mode is not built. A
-  MODE write is not applied: MODE keeps reading the reset mode (region size 8,
-  plain mapping, lazy merge on). The `top_modes` test fails for this reason and
-  is listed in dv/known_issues.txt.
-- Throughput above a tracker occupancy of 64 cycles is below 64 divided by the
-  occupancy (0.468 requests per cycle at 128 cycles), because a lookup that
-  finds no free tracker parks and a freed tracker waits about five cycles for it
-  to re-issue through the pipeline. Two attempts were made (retiring in the
-  CompAck cycle, which met the 64-cycle point, and holding new requests at S4,
-  which was worse and was reverted). The `top_throughput` test is listed in
-  dv/known_issues.txt.
-- Recovery of uncorrectable ECC errors is not built. An uncorrectable way is
-  treated as locked and never matches, so a block it tracked can get a second
-  entry. ECC injection has no top-level test yet.
-- The compression test, top-level reset tests, ECC injection at the top level
-  and coverage are not built yet. Hostile traffic runs at 1% in `top_random`
-  without the delayed-duplicate and misrouted cases beyond those of
-  `top_directed`.
-- A full 16-block region victim cannot be tested at the top level until a new
-  mode can be applied (`top_races16` is listed in dv/known_issues.txt).
-- A region victim accepts the owner's InvAck for a pending block whose BackInv
-  has not been sent yet, so a hostile early acknowledgement can release a block
-  that the owner still holds.
-- A fold is dropped when its victim or target way was changed by one of the two
-  previous decisions to the set, so the slice then evicts where it could fold.
-- The directed test descriptions drawn from the Murphi models
-  (dv/tests/cases/murphi_*.txt) are not yet implemented in the harness. The
-  SymbiYosys proofs of the trackers (`make formal`, outside CI) are bounded at
-  12 to 20 cycles except the acknowledgement screening, which is a full proof. The mutant table is drawn and
-  committed, and no mutant has been run.
+- Recovery of uncorrectable ECC errors is not built. An uncorrectable body
+  leaves its way in place and treated as locked, so a block it tracked can get
+  a second entry, and a flush step leaves such a way in place too. ECC
+  injection has no top-level test yet.
+- The mutant `m12` survives: it changes only the tracker and generation
+  recorded for a park that waits on nothing, which no port shows. No
+  equivalence proof has finished, and both waivers of the mutant table are
+  taken (doc/mutants.rst).
+- A Put waits behind a GetS, GetM or Upgrade that request in holds for a
+  tracker credit, so its first flit can come later than 8 cycles while every
+  tracker is in use (design review C7).
+- The scrub rotation is shared by all sets, so the bound on write-back of
+  corrected ways holds only while no other set reports a correction in between.
+- Line and branch coverage (90% with reasoned exclusions) is not measured yet,
+  and the SymbiYosys proofs are bounded at the depths doc/verification.rst
+  gives, except acknowledgement screening, which is a full proof.
+- The harness answers requests that a new mapping sends to another home from a
+  stand-in home that serves them from memory, so coherence at other homes is
+  not modelled.
+- A random fold one to four cycles before a lookup of the folded block is
+  reached only now and then in random traffic. The directed tests cover it.
 - Timing paths within 100 ps of the clock are listed in doc/timing.rst.
