@@ -71,7 +71,7 @@ module bzd_protocol
   logic [SNP_SOURCES-1:0] snp_src_pop;
   logic snp_dir_inv;
   // verilator lint_off UNUSEDSIGNAL
-  // The sent report reads only the BackInv fields of the flit.
+  // The sent report reads only the invalidation fields of the flit.
   bzd_hdr_t snp_out_header;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -158,18 +158,20 @@ module bzd_protocol
       .dir_inv_sent(snp_dir_inv)
   );
 
-  // Report every BackInv that has left on snoop out to the trackers. A region victim's
-  // owner may acknowledge a block only once this report has arrived.
+  // Report every Inv and BackInv that has left on snoop out to the trackers. An eviction or
+  // recovery tracker accepts a core's answer only once this report has arrived.
   assign snp_out_header = bzd_hdr_t'(snp_out_flit);
 
   always_ff @(posedge clk) begin
     if (!rst_n) sent.valid <= 1'b0;
-    else sent.valid <= snp_out_valid && (snp_out_header.opcode == OP_BACKINV);
+    else sent.valid <= snp_out_valid &&
+        ((snp_out_header.opcode == OP_BACKINV) || (snp_out_header.opcode == OP_INV));
   end
 
   always_ff @(posedge clk) begin
     sent.tid  <= snp_out_header.tracker;
     sent.gen  <= snp_out_header.gen;
+    sent.core <= snp_out_header.dst[CORE_W-1:0];
     sent.mask <= snp_out_header.mask;
   end
 

@@ -151,6 +151,7 @@ module bzd_tracker
       .sent_valid        (sent.valid),
       .sent_tracker      (sent.tid),
       .sent_gen          (sent.gen),
+      .sent_core         (sent.core),
       .sent_mask         (sent.mask),
       .update_valid      (update_valid),
       .update_tid        (update_tid),

@@ -2,6 +2,7 @@
 
 module bzd_tracker_chk
   import bzd_pkg::*;
+  import bzd_tracker_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -27,18 +28,17 @@ module bzd_tracker_chk
     input logic             ack_valid,
     input logic             ack_ready,
     input logic             ack_accept,
-    input logic [      4:0] ack_opcode,
-    input logic [TRK_W-1:0] ack_tracker,
-    input logic [      3:0] ack_block,
+    input bzd_ack_t         ack,
     input logic             update_valid,
     input logic [TRK_W-1:0] update_tid,
     input logic             update_count,
     input logic             update_compack,
 
-    // BackInvs sent on snoop out
+    // Invalidations sent on snoop out
     input logic                    sent_valid,
     input logic [       TRK_W-1:0] sent_tracker,
     input logic [       GEN_W-1:0] sent_gen,
+    input logic [      CORE_W-1:0] sent_core,
     input logic [GROUP_BLOCKS-1:0] sent_mask,
 
     // Follow-ups
@@ -49,9 +49,11 @@ module bzd_tracker_chk
     input logic         llc_ready,
     input bzd_llc_cmd_t llc_cmd,
 
-    // Retry queue handshake
-    input logic rq_valid,
-    input logic rq_ready
+    // Retry queue
+    input logic                         rq_valid,
+    input logic                         rq_ready,
+    input bzd_rq_state_e                rq_state  [RETRY_DEPTH],
+    input bzd_wait_t                    rq_wait   [RETRY_DEPTH]
 );
 
   logic                    block_clash;
@@ -60,7 +62,14 @@ module bzd_tracker_chk
   logic [NUM_TRACKERS-1:0] alloc_hit;
   logic [   TRK_CNT_W-1:0] alloc_count;
   logic [GROUP_BLOCKS-1:0] reported      [NUM_TRACKERS];
+  logic [   NUM_CORES-1:0] reported_cores[NUM_TRACKERS];
   logic                    region_wbdata;
+  logic                    core_wbdata;
+  logic                    ack_live;
+  logic                    ack_awaited;
+  logic [NUM_TRACKERS-1:0] follow_fire;
+  logic [ RETRY_DEPTH-1:0] rq_waiting;
+  logic [ RETRY_DEPTH-1:0] rq_met;
 
   // Two aligned regions overlap when they agree above the larger one's size
   function automatic logic regions_overlap(
@@ -153,6 +162,13 @@ module bzd_tracker_chk
     logic [GROUP_BLOCKS-1:0] pending_blocks_last;
     logic [GROUP_BLOCKS-1:0] reported_last;
     logic                    region_last;
+    logic [   NUM_CORES-1:0] pending_cores_last;
+    logic [   NUM_CORES-1:0] reported_cores_last;
+    logic                    gated_last;
+    logic                    follow_done;
+    logic                    fwd_data_sent;
+    logic                    owed;
+    logic                    owed_last;
 
     assign alloc_hit[i] = (alloc_valid[0] && alloc_tid[0] == TRK_W'(i)) ||
         (alloc_valid[1] && alloc_tid[1] == TRK_W'(i));
@@ -174,20 +190,43 @@ module bzd_tracker_chk
       pending_blocks_last <= trk[i].pending_blocks;
       reported_last       <= reported[i];
       region_last         <= (trk[i].kind == TRK_EVICT_REGION);
+      pending_cores_last  <= trk[i].pending_cores;
+      reported_cores_last <= reported_cores[i];
+      gated_last          <= (trk[i].kind == TRK_EVICT_BLOCK) || (trk[i].kind == TRK_RECOVER);
+      owed_last           <= owed;
       count_last          <= count;
       decrement_last      <= decrement;
       active_last         <= active[i];
       finished_last       <= finished;
     end
 
-    // Remember the BackInvs reported for this allocation
+    // Remember the invalidations reported for this allocation, by block and by core
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         reported[i] <= '0;
+        reported_cores[i] <= '0;
       end else if (alloc_hit[i]) begin
         reported[i] <= '0;
+        reported_cores[i] <= '0;
       end else if (sent_valid && sent_tracker == TRK_W'(i) && active[i] && gen[i] == sent_gen) begin
         reported[i] <= reported[i] | sent_mask;
+        reported_cores[i][sent_core] <= 1'b1;
+      end
+    end
+
+    // Remember the follow-up sent and the FwdAck's data_sent for this allocation
+    assign follow_fire[i] = (llc_valid && llc_ready && llc_cmd.tracker == TRK_W'(i)) ||
+        (rsp_valid && rsp_ready && rsp_msg.tracker == TRK_W'(i));
+    assign owed = bzd_follow_due(bzd_follow_e'(trk[i].follow), fwd_data_sent);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || alloc_hit[i]) begin
+        follow_done   <= 1'b0;
+        fwd_data_sent <= 1'b0;
+      end else begin
+        if (follow_fire[i]) follow_done <= 1'b1;
+        if (ack_accept && ack.opcode == OP_FWDACK && ack.tracker == TRK_W'(i))
+          fwd_data_sent <= ack.data_sent;
       end
     end
 
@@ -222,18 +261,138 @@ module bzd_tracker_chk
         active_last && active[i] && region_last |->
         (pending_blocks_last & ~trk[i].pending_blocks & ~reported_last) == '0);
 
+    // A block victim or recovery releases a core only after that core's snoop has left
+    a_core_release_after_snoop :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active_last && active[i] && gated_last |->
+        (pending_cores_last & ~trk[i].pending_cores & ~reported_cores_last) == '0);
+
     a_follow_owed :
     assert property (@(posedge clk) disable iff (!rst_n)
         follow_pend[i] |-> active[i] && trk[i].count == '0 && trk[i].follow != FOLLOW_NONE);
+
+    // Send an owed follow-up once per use, at zero, and before retirement
+    a_follow_once :
+    assert property (@(posedge clk) disable iff (!rst_n) follow_fire[i] |-> !follow_done);
+    a_follow_at_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        follow_fire[i] |-> active[i] && trk[i].count == '0 && owed);
+    a_follow_sent_at_retire :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active_last && !active[i] |-> follow_done == owed_last);
   end
 
-  // Region victim data is taken only for a block whose BackInv has left
-  assign region_wbdata = ack_accept && (ack_opcode == OP_WBDATA) &&
-      (trk[ack_tracker].kind == TRK_EVICT_REGION);
+  // Eviction and recovery data is taken only after its BackInv has left
+  assign region_wbdata = ack_accept && (ack.opcode == OP_WBDATA) &&
+      (trk[ack.tracker].kind == TRK_EVICT_REGION);
+  assign core_wbdata = ack_accept && (ack.opcode == OP_WBDATA) &&
+      (trk[ack.tracker].kind inside {TRK_EVICT_BLOCK, TRK_RECOVER});
 
   a_region_wbdata_after_backinv :
   assert property (@(posedge clk) disable iff (!rst_n)
-      region_wbdata |-> reported[ack_tracker][ack_block]);
+      region_wbdata |-> reported[ack.tracker][ack.addr[3:0]]);
+  a_core_wbdata_after_backinv :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      core_wbdata |-> reported_cores[ack.tracker][ack.src]);
+
+  // Decide from the screening table whether the addressed tracker awaits the message
+  // verilator lint_off UNUSEDSIGNAL
+  // The table reads only the fields that screening compares.
+  function automatic logic awaited(input bzd_ack_t a, input bzd_trk_alloc_t entry,
+                                   input logic due, input logic [GROUP_BLOCKS-1:0] blocks_sent,
+                                   input logic [NUM_CORES-1:0] cores_sent);
+    logic [GROUP_BLOCKS-1:0] own_block;
+    logic [GROUP_BLOCKS-1:0] lock_blocks;
+    logic [GROUP_BLOCKS-1:0] open_blocks;
+    logic pending_core;
+    logic snooped_core;
+    logic from_owner;
+    logic same_block;
+    logic same_group;
+    logic in_lock;
+    logic one_open_block;
+    logic result;
+
+    for (int b = 0; b < GROUP_BLOCKS; b++) begin
+      own_block[b]   = (b == int'(entry.addr[3:0]));
+      lock_blocks[b] = ((b >> entry.rlog) == (int'(entry.addr[3:0]) >> entry.rlog));
+    end
+    open_blocks = entry.pending_blocks & blocks_sent;
+    pending_core = entry.pending_cores[a.src];
+    snooped_core = pending_core && cores_sent[a.src];
+    from_owner = (a.src == entry.requester);
+    same_block = (a.addr == entry.addr);
+    same_group = ((a.addr >> 4) == (entry.addr >> 4));
+    in_lock = entry.region_lock ? ((a.addr >> entry.rlog) == (entry.addr >> entry.rlog)) :
+        same_block;
+    one_open_block = ($countones(a.mask) == 1) && ((a.mask & ~open_blocks) == '0);
+
+    result = 1'b0;
+    case (a.opcode)
+      OP_INVACK: begin
+        case (entry.kind)
+          TRK_REQ:
+          result = (entry.follow != FOLLOW_FWD) && pending_core && same_block && (a.mask == '0);
+          TRK_EVICT_BLOCK:
+          result = snooped_core && same_block && ((a.mask == '0) || (a.mask == own_block));
+          TRK_RECOVER:
+          result = snooped_core && same_block &&
+              (a.mask == (entry.region_lock ? lock_blocks : own_block));
+          TRK_EVICT_REGION: result = from_owner && same_block && one_open_block;
+          default: result = 1'b0;
+        endcase
+      end
+      OP_FWDACK, OP_FWDDATA: begin
+        result = (entry.kind == TRK_REQ) && (entry.follow == FOLLOW_FWD) && pending_core &&
+            same_block;
+      end
+      OP_WBDATA: begin
+        case (entry.kind)
+          TRK_EVICT_BLOCK: result = snooped_core && same_block;
+          TRK_RECOVER: result = snooped_core && in_lock;
+          TRK_EVICT_REGION: result = from_owner && same_group && open_blocks[a.addr[3:0]];
+          default: result = 1'b0;
+        endcase
+      end
+      OP_COMPACK: result = due && from_owner && same_block;
+      default: result = 1'b0;
+    endcase
+    return result;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Accept a message exactly when its tracker is live and awaits it
+  assign ack_live = active[ack.tracker] && (gen[ack.tracker] == ack.gen);
+  assign ack_awaited = awaited(ack, trk[ack.tracker], compack_due[ack.tracker],
+                               reported[ack.tracker], reported_cores[ack.tracker]);
+
+  a_ack_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_valid && ack_ready |-> ack_accept == (ack_live && ack_awaited));
+
+  // Leave a retry wait within a cycle of its condition being met
+  always_comb begin
+    for (int e = 0; e < RETRY_DEPTH; e++) begin
+      rq_waiting[e] = (rq_state[e] == RQ_WAIT);
+      case (rq_wait[e].kind)
+        WAIT_TRACKER: rq_met[e] = !(active[rq_wait[e].tid] && gen[rq_wait[e].tid] == rq_wait[e].gen);
+        WAIT_SET: begin
+          rq_met[e] = 1'b1;
+          for (int i = 0; i < NUM_TRACKERS; i++) begin
+            if (active[i] && trk[i].set == rq_wait[e].set) rq_met[e] = 1'b0;
+          end
+        end
+        WAIT_FREE: rq_met[e] = (free_count >= TRK_CNT_W'(2));
+        default: rq_met[e] = 1'b1;
+      endcase
+    end
+  end
+
+  for (genvar e = 0; e < RETRY_DEPTH; e++) begin : gen_wake
+    a_wake_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rq_waiting[e] && rq_met[e] |=> !rq_waiting[e]);
+  end
 
   // Handshakes
   a_accept_needs_valid :
@@ -278,9 +437,7 @@ bind bzd_tracker bzd_tracker_chk u_bzd_tracker_chk (
     .ack_valid     (ack_valid),
     .ack_ready     (ack_ready),
     .ack_accept    (ack_accept),
-    .ack_opcode    (ack_event.opcode),
-    .ack_tracker   (ack_event.tracker),
-    .ack_block     (ack_event.addr[3:0]),
+    .ack           (ack_event),
     .update_valid  (update_valid),
     .update_tid    (update_tid),
     .update_count  (update_count),
@@ -288,6 +445,7 @@ bind bzd_tracker bzd_tracker_chk u_bzd_tracker_chk (
     .sent_valid    (sent.valid),
     .sent_tracker  (sent.tid),
     .sent_gen      (sent.gen),
+    .sent_core     (sent.core),
     .sent_mask     (sent.mask),
     .rsp_valid     (rsp_valid),
     .rsp_ready     (rsp_ready),
@@ -296,5 +454,7 @@ bind bzd_tracker bzd_tracker_chk u_bzd_tracker_chk (
     .llc_ready     (llc_ready),
     .llc_cmd       (llc_cmd),
     .rq_valid      (rq_valid),
-    .rq_ready      (rq_ready)
+    .rq_ready      (rq_ready),
+    .rq_state      (u_retry_queue.state),
+    .rq_wait       (u_retry_queue.entry_wait)
 );

@@ -23,10 +23,11 @@ module bzd_tracker_screen
     input logic             alloc_valid[2],
     input logic [TRK_W-1:0] alloc_tid  [2],
 
-    // BackInvs sent on snoop out
+    // Invalidations sent on snoop out
     input logic                    sent_valid,
     input logic [       TRK_W-1:0] sent_tracker,
     input logic [       GEN_W-1:0] sent_gen,
+    input logic [      CORE_W-1:0] sent_core,
     input logic [GROUP_BLOCKS-1:0] sent_mask,
 
     // Update of the addressed tracker
@@ -80,6 +81,9 @@ module bzd_tracker_screen
   logic                             sent_live;
   logic          [GROUP_BLOCKS-1:0] sent_blocks        [NUM_TRACKERS];
   logic          [GROUP_BLOCKS-1:0] open_blocks        [NUM_TRACKERS];
+  logic          [   NUM_CORES-1:0] sent_cores         [NUM_TRACKERS];
+  logic          [   NUM_CORES-1:0] open_cores         [NUM_TRACKERS];
+  logic          [   NUM_CORES-1:0] sent_core_bit;
 
   // Hold ready low until the first cycle after reset
   always_ff @(posedge clk) begin
@@ -89,24 +93,36 @@ module bzd_tracker_screen
 
   assign valid_in  = ack_valid && ack_ready;
 
-  // Record the BackInvs that have left for each tracker's current use
+  // Record the invalidations that have left for each tracker's current use
   assign sent_live = sent_valid && active[sent_tracker] && (gen[sent_tracker] == sent_gen);
+  assign sent_core_bit = NUM_CORES'(1) << sent_core;
 
   for (genvar t = 0; t < NUM_TRACKERS; t++) begin : gen_sent
     logic alloc_hit;
+    logic core_gated;
 
     assign alloc_hit = (alloc_valid[0] && (alloc_tid[0] == TRK_W'(t))) ||
         (alloc_valid[1] && (alloc_tid[1] == TRK_W'(t)));
 
     always_ff @(posedge clk) begin
-      if (!rst_n) sent_blocks[t] <= '0;
-      else if (alloc_hit) sent_blocks[t] <= '0;
-      else if (sent_live && (sent_tracker == TRK_W'(t)))
+      if (!rst_n) begin
+        sent_blocks[t] <= '0;
+        sent_cores[t]  <= '0;
+      end else if (alloc_hit) begin
+        sent_blocks[t] <= '0;
+        sent_cores[t]  <= '0;
+      end else if (sent_live && (sent_tracker == TRK_W'(t))) begin
         sent_blocks[t] <= sent_blocks[t] | sent_mask;
+        sent_cores[t]  <= sent_cores[t] | sent_core_bit;
+      end
     end
 
-    // Mask before the tracker mux, so the screen path gains no gate
+    // Mask before the tracker mux, so the screen path gains no gate. Block victims and
+    // recoveries take a core's answer only after its own Inv or BackInv has left.
+    assign core_gated = (trk[t].kind == TRK_EVICT_BLOCK) || (trk[t].kind == TRK_RECOVER);
     assign open_blocks[t] = trk[t].pending_blocks & sent_blocks[t];
+    assign open_cores[t] = core_gated ? (trk[t].pending_cores & sent_cores[t]) :
+        trk[t].pending_cores;
   end
 
   // Read the addressed tracker
@@ -116,7 +132,7 @@ module bzd_tracker_screen
   assign entry_rlog = trk[ack.tracker].rlog;
   assign entry_requester = trk[ack.tracker].requester;
   assign entry_follow = bzd_follow_e'(trk[ack.tracker].follow);
-  assign entry_cores = trk[ack.tracker].pending_cores;
+  assign entry_cores = open_cores[ack.tracker];
   assign entry_blocks = open_blocks[ack.tracker];
   assign entry_live = active[ack.tracker] && (gen[ack.tracker] == ack.gen);
   assign core_pending = entry_cores[ack.src];
@@ -142,7 +158,8 @@ module bzd_tracker_screen
     endcase
   end
 
-  assign mask_one_open = $onehot(ack.mask) && ((ack.mask & ~entry_blocks) == '0);
+  assign mask_one_open = (ack.mask != '0) && ((ack.mask & (ack.mask - 1'b1)) == '0) &&
+      ((ack.mask & ~entry_blocks) == '0);
   assign wb_block_open = entry_blocks[ack.addr[BLOCK_INDEX_W-1:0]];
 
   // Screen each message type

@@ -21,6 +21,7 @@ package bzd_tracker_ref_pkg;
     bit [NUM_CORES-1:0] pending_cores;
     bit [GROUP_BLOCKS-1:0] pending_blocks;
     bit [GROUP_BLOCKS-1:0] sent_blocks;
+    bit [NUM_CORES-1:0] sent_cores;
     int count;
     bit follow_owed;
     bit follow_llc;
@@ -95,6 +96,7 @@ package bzd_tracker_ref_pkg;
     bit sent_valid;
     bit [TRK_W-1:0] sent_tid;
     bit [GEN_W-1:0] sent_gen;
+    bit [CORE_W-1:0] sent_core;
     bit [GROUP_BLOCKS-1:0] sent_mask;
     bit fol_rsp_valid;
     bit fol_rsp_ready;
@@ -149,6 +151,7 @@ package bzd_tracker_ref_pkg;
     int stat_reset_dropped;
     int stat_sent_reports;
     int stat_early_rejected;
+    int stat_early_core_rejected;
     int recent_retire_cycle[$];
     int recent_retire_set[$];
 
@@ -257,13 +260,15 @@ package bzd_tracker_ref_pkg;
             TRK_REQ:
             return t.data.follow != FOLLOW_FWD && t.pending_cores[a.src] && address_ok && a.mask == '0;
             TRK_EVICT_BLOCK:
-            return t.pending_cores[a.src] && address_ok && (a.mask == '0 || a.mask == own_bit);
+            return t.pending_cores[a.src] && t.sent_cores[a.src] && address_ok &&
+                (a.mask == '0 || a.mask == own_bit);
             TRK_EVICT_REGION:
             return a.src == t.data.requester && address_ok && $countones(
                 a.mask
             ) == 1 && (a.mask & t.pending_blocks & t.sent_blocks) != 0;
             default:
-            return t.pending_cores[a.src] && address_ok && a.mask == (t.data.region_lock ? bzd_region_mask(
+            return t.pending_cores[a.src] && t.sent_cores[a.src] && address_ok &&
+                a.mask == (t.data.region_lock ? bzd_region_mask(
                 t.data.addr, t.data.rlog
             ) : own_bit);
           endcase
@@ -272,7 +277,7 @@ package bzd_tracker_ref_pkg;
         return t.data.kind == TRK_REQ && t.data.follow == FOLLOW_FWD && t.pending_cores[a.src] && address_ok;
         OP_WBDATA: begin
           case (t.data.kind)
-            TRK_EVICT_BLOCK: return t.pending_cores[a.src] && address_ok;
+            TRK_EVICT_BLOCK: return t.pending_cores[a.src] && t.sent_cores[a.src] && address_ok;
             TRK_EVICT_REGION:
             return a.src == t.data.requester && bzd_group_base(
                 a.addr
@@ -280,7 +285,7 @@ package bzd_tracker_ref_pkg;
                 t.data.addr
             ) && t.pending_blocks[a.addr[3:0]] && t.sent_blocks[a.addr[3:0]];
             TRK_RECOVER:
-            return t.pending_cores[a.src] && (t.data.region_lock ? same_region(
+            return t.pending_cores[a.src] && t.sent_cores[a.src] && (t.data.region_lock ? same_region(
                 a.addr, t.data.addr, t.data.rlog
             ) : address_ok);
             default: return 0;
@@ -290,14 +295,15 @@ package bzd_tracker_ref_pkg;
       endcase
     endfunction
 
-    // Region victim acknowledgement of a pending block whose BackInv has not left
+    // Eviction or recovery acknowledgement of a pending target whose Inv or BackInv has not left
     function bit early(bzd_ack_t a);
       tracker_t t = trk[a.tracker];
       bit [3:0] block = a.addr[3:0];
-      if (!t.active || a.gen != t.gen || t.data.kind != TRK_EVICT_REGION) return 0;
+      if (!t.active || a.gen != t.gen || t.data.kind == TRK_REQ) return 0;
+      if (a.opcode != OP_INVACK && a.opcode != OP_WBDATA) return 0;
+      if (t.data.kind != TRK_EVICT_REGION) return t.pending_cores[a.src] && !t.sent_cores[a.src];
       if (a.opcode == OP_INVACK) return (a.mask & t.pending_blocks & ~t.sent_blocks) != 0;
-      if (a.opcode == OP_WBDATA) return t.pending_blocks[block] && !t.sent_blocks[block];
-      return 0;
+      return t.pending_blocks[block] && !t.sent_blocks[block];
     endfunction
 
     // Apply an accepted acknowledgement
@@ -582,15 +588,20 @@ package bzd_tracker_ref_pkg;
           reject_count.push_back(r);
           stat_rejected++;
           if (trk[s.ack.tracker].gen_known && s.ack.gen != trk[s.ack.tracker].gen) stat_stale_gen++;
-          if (early(s.ack)) stat_early_rejected++;
+          if (early(s.ack)) begin
+            stat_early_rejected++;
+            if (trk[s.ack.tracker].data.kind != TRK_EVICT_REGION) stat_early_core_rejected++;
+          end
         end
       end
 
-      // Count a BackInv report for acknowledgements from the next cycle on
+      // Count an Inv or BackInv report for acknowledgements from the next cycle on
       if (s.sent_valid) begin
         stat_sent_reports++;
-        if (trk[s.sent_tid].active && trk[s.sent_tid].gen == s.sent_gen)
+        if (trk[s.sent_tid].active && trk[s.sent_tid].gen == s.sent_gen) begin
           trk[s.sent_tid].sent_blocks |= s.sent_mask;
+          trk[s.sent_tid].sent_cores[s.sent_core] = 1;
+        end
       end
 
       // Check the follow-ups of this cycle
@@ -726,6 +737,7 @@ package bzd_tracker_ref_pkg;
       trk[id].pending_cores = data.pending_cores;
       trk[id].pending_blocks = data.pending_blocks;
       trk[id].sent_blocks = '0;
+      trk[id].sent_cores = '0;
       trk[id].count = data.count;
       trk[id].follow_owed = 0;
       trk[id].zero_events = 0;

@@ -22,6 +22,7 @@ module tb_bzd_tracker;
     int serial;
     bit [TRK_W-1:0] tid;
     bit [GEN_W-1:0] gen;
+    bit [CORE_W-1:0] core;
     bit [GROUP_BLOCKS-1:0] mask;
   } report_item_t;
 
@@ -83,7 +84,7 @@ module tb_bzd_tracker;
   sent_ack_t sent_acks[$];
   int legit_rejected = 0;
 
-  // BackInv reports, and hostile early acknowledgements that hold back a report
+  // Inv and BackInv reports, and hostile early acknowledgements that hold back a report
   report_item_t report_queue[$];
   int report_serial = 0;
   int report_cycle[int];
@@ -238,6 +239,7 @@ module tb_bzd_tracker;
       s.sent_valid = sent.valid;
       s.sent_tid = sent.tid;
       s.sent_gen = sent.gen;
+      s.sent_core = sent.core;
       s.sent_mask = sent.mask;
       s.fol_rsp_valid = fol.rsp_valid;
       s.fol_rsp_ready = fol.rsp_ready;
@@ -365,15 +367,16 @@ module tb_bzd_tracker;
     return a;
   endfunction
 
-  // Queue a BackInv report, kept in due order
+  // Queue an Inv or BackInv report, kept in due order
   function automatic int push_report(int due, int tid, bit [GEN_W-1:0] gen,
-                                     bit [GROUP_BLOCKS-1:0] mask);
+                                     bit [GROUP_BLOCKS-1:0] mask, int core = 0);
     report_item_t item;
     int position;
     item.due = due;
     item.serial = report_serial++;
     item.tid = TRK_W'(tid);
     item.gen = gen;
+    item.core = CORE_W'(core);
     item.mask = mask;
     position = report_queue.size();
     while (position > 0 && report_queue[position-1].due > due) position--;
@@ -381,14 +384,25 @@ module tb_bzd_tracker;
     return item.serial;
   endfunction
 
-  // A report waits while a hostile early acknowledgement of its block is unanswered
+  // Hold keys of a region victim's block and of a snooped core
+  function automatic int block_key(int tid, int block);
+    return tid * GROUP_BLOCKS + block;
+  endfunction
+
+  function automatic int core_key(int tid, int core);
+    return NUM_TRACKERS * GROUP_BLOCKS + tid * NUM_CORES + core;
+  endfunction
+
+  // A report waits while a hostile early acknowledgement of its block or core is unanswered
+  function automatic bit held(int key);
+    return hostile_hold.exists(key) && !ack_done.exists(hostile_hold[key]);
+  endfunction
+
   function automatic bit report_held(report_item_t item);
     foreach (item.mask[block]) begin
-      int key = int'(item.tid) * GROUP_BLOCKS + block;
-      if (item.mask[block] && hostile_hold.exists(key) && !ack_done.exists(hostile_hold[key]))
-        return 1;
+      if (item.mask[block] && held(block_key(item.tid, block))) return 1;
     end
-    return 0;
+    return held(core_key(item.tid, item.core));
   endfunction
 
   // Drive one due report per cycle
@@ -413,11 +427,13 @@ module tb_bzd_tracker;
         sent.valid = 1'b1;
         sent.tid = item.tid;
         sent.gen = item.gen;
+        sent.core = item.core;
         sent.mask = item.mask;
       end else begin
         sent.valid = 1'b0;
         sent.tid = TRK_W'(cycle * 37);
         sent.gen = GEN_W'(cycle * 11);
+        sent.core = CORE_W'(cycle * 13);
         sent.mask = GROUP_BLOCKS'(cycle * 40503);
       end
     end

@@ -226,6 +226,16 @@ task automatic report_backinvs(int tid, bit [GEN_W-1:0] gen, bit [GROUP_BLOCKS-1
   @(negedge clk);
 endtask
 
+// Drive an Inv or BackInv report for each core, one a cycle, and wait until the last can be
+// acknowledged
+task automatic report_snoops(int tid, bit [GEN_W-1:0] gen, bit [NUM_CORES-1:0] cores,
+                             bit [GROUP_BLOCKS-1:0] mask);
+  int last = -1;
+  foreach (cores[core]) if (cores[core]) last = push_report(cycle, tid, gen, mask, core);
+  while (last >= 0 && !report_cycle.exists(last)) @(negedge clk);
+  @(negedge clk);
+endtask
+
 // Region victim acknowledgements come only from the owner and only for pending blocks
 task automatic case_region_victim();
   int tid;
@@ -292,6 +302,7 @@ task automatic case_region_victim();
   d.pending_cores = core_bit(30);
   d.count = 8'd1;
   s5_alloc(d, tid, gen);
+  report_snoops(tid, gen, core_bit(30), GROUP_BLOCKS'(1) << d.addr[3:0]);
   expect_ack(make_ack(OP_WBDATA, 31, tid, gen, d.addr, '0, 0), 0,
              "WbData from a core that is not the owner");
   expect_ack(make_ack(OP_WBDATA, 30, tid, gen, d.addr, '0, 0), 1, "WbData from the owner");
@@ -301,6 +312,7 @@ task automatic case_region_victim();
   d.pending_cores = core_bit(2) | core_bit(5);
   d.count = 8'd2;
   s5_alloc(d, tid, gen);
+  report_snoops(tid, gen, core_bit(2) | core_bit(3) | core_bit(5), '0);
   expect_ack(make_ack(OP_INVACK, 5, tid, gen, d.addr, '0, 0), 1, "S victim first InvAck");
   expect_ack(make_ack(OP_INVACK, 3, tid, gen, d.addr, '0, 0), 0,
              "S victim InvAck from a non-sharer");
@@ -413,6 +425,7 @@ task automatic case_recovery();
   d.pending_cores = '1;
   d.count = 8'(NUM_CORES);
   s5_alloc(d, tid, gen);
+  report_snoops(tid, gen, '1, mask);
   for (int core = 0; core < NUM_CORES - 1; core++)
     serial = push_ack(cycle, make_ack(OP_INVACK, (core * 37) % NUM_CORES, tid, gen, base, mask, 0),
                       1, -1);
@@ -422,6 +435,92 @@ task automatic case_recovery();
   directed_check(srch.free_count == NUM_TRACKERS - 1, "recovery retired before the 128th InvAck");
   expect_ack(make_ack(OP_INVACK, (127 * 37) % NUM_CORES, tid, gen, base, mask, 0), 1,
              "128th InvAck");
+  wait_free(NUM_TRACKERS, 10, "recovery retire");
+  settle();
+endtask
+
+// Block victims and recoveries take a core's answer only after its own Inv or BackInv has left
+task automatic case_snoop_early_ack();
+  int tid;
+  int serial;
+  int report;
+  bit [GEN_W-1:0] gen;
+  bzd_trk_alloc_t d = blank_alloc();
+  bit [BADDR_W-1:0] addr = block_addr(3, 2, 5, 3);
+  bit [GROUP_BLOCKS-1:0] own = GROUP_BLOCKS'(1) << addr[3:0];
+  bit [NUM_CORES-1:0] first_ten = NUM_CORES'(16'h03ff);
+  $display("case: block victim and recovery acknowledgements ahead of their snoops");
+  d.kind = TRK_EVICT_BLOCK;
+  d.addr = addr;
+  d.set = test_set(3);
+  d.way_mask = NUM_WAYS'(1) << 4;
+  d.requester = 7'd30;
+  d.pending_cores = core_bit(30);
+  d.count = 8'd1;
+  s5_alloc(d, tid, gen);
+  repeat (2) @(negedge clk);
+
+  // Answer an EM victim before its BackInv has left
+  expect_ack(make_ack(OP_INVACK, 30, tid, gen, addr, own, 0), 0,
+             "EM victim InvAck before its BackInv");
+  expect_ack(make_ack(OP_INVACK, 30, tid, gen, addr, '0, 0), 0,
+             "EM victim InvAck with an Inv mask before its BackInv");
+  expect_ack(make_ack(OP_WBDATA, 30, tid, gen, addr, '0, 0), 0,
+             "EM victim WbData before its BackInv");
+
+  // Reports of another use or another core count for nothing
+  report_snoops(tid, gen - 1, core_bit(30), own);
+  report_snoops(tid, gen, core_bit(31), own);
+  expect_ack(make_ack(OP_INVACK, 30, tid, gen, addr, own, 0), 0,
+             "EM victim InvAck after reports of another generation and core");
+
+  // A report counts from the cycle after it
+  report = push_report(cycle + 1, tid, gen, own, 30);
+  serial = push_ack(cycle + 1, make_ack(OP_WBDATA, 30, tid, gen, addr, '0, 0), 0, -1);
+  while (!ack_done.exists(serial)) @(negedge clk);
+  directed_check(report_cycle.exists(report), "report not driven");
+  directed_check(ack_result[serial] == 0, "WbData accepted in the cycle of its BackInv report");
+  expect_ack(make_ack(OP_WBDATA, 30, tid, gen, addr, '0, 0), 1, "EM victim WbData");
+  expect_ack(make_ack(OP_INVACK, 30, tid, gen, addr, own, 0), 1, "EM victim InvAck");
+  wait_free(NUM_TRACKERS, 10, "EM victim retire");
+
+  // An S victim takes each sharer's InvAck after that sharer's Inv
+  d.requester = 7'd0;
+  d.pending_cores = core_bit(2) | core_bit(5);
+  d.count = 8'd2;
+  s5_alloc(d, tid, gen);
+  report_snoops(tid, gen, core_bit(5), '0);
+  expect_ack(make_ack(OP_INVACK, 2, tid, gen, addr, '0, 0), 0, "S victim InvAck before its Inv");
+  expect_ack(make_ack(OP_INVACK, 5, tid, gen, addr, '0, 0), 1, "S victim InvAck after its Inv");
+  report_snoops(tid, gen, core_bit(2), '0);
+  expect_ack(make_ack(OP_INVACK, 2, tid, gen, addr, '0, 0), 1, "S victim last InvAck");
+  wait_free(NUM_TRACKERS, 10, "S victim retire");
+
+  // A recovery takes each core's answer after that core's BackInv
+  d = blank_alloc();
+  d.kind = TRK_RECOVER;
+  d.addr = addr;
+  d.set = test_set(3);
+  d.way_mask = NUM_WAYS'(1) << 4;
+  d.pending_cores = '1;
+  d.count = 8'(NUM_CORES);
+  s5_alloc(d, tid, gen);
+  report_snoops(tid, gen, first_ten, own);
+  expect_ack(make_ack(OP_INVACK, 10, tid, gen, addr, own, 0), 0,
+             "recovery InvAck of a core whose BackInv waits");
+  expect_ack(make_ack(OP_WBDATA, 10, tid, gen, addr, '0, 0), 0,
+             "recovery WbData of a core whose BackInv waits");
+  expect_ack(make_ack(OP_WBDATA, 3, tid, gen, addr, '0, 0), 1, "recovery WbData after its BackInv");
+  for (int core = 0; core < 10; core++)
+    expect_ack(make_ack(OP_INVACK, core, tid, gen, addr, own, 0), 1,
+               "recovery InvAck after its BackInv");
+  repeat (6) @(negedge clk);
+  directed_check(srch.free_count == NUM_TRACKERS - 1,
+                 "recovery retired with BackInvs not yet sent");
+  report_snoops(tid, gen, ~first_ten, own);
+  for (int core = 10; core < NUM_CORES; core++)
+    serial = push_ack(cycle, make_ack(OP_INVACK, core, tid, gen, addr, own, 0), 1, -1);
+  while (!ack_done.exists(serial)) @(negedge clk);
   wait_free(NUM_TRACKERS, 10, "recovery retire");
   settle();
 endtask
@@ -746,6 +845,7 @@ task automatic run_directed();
   case_stale_generation();
   case_region_victim();
   case_region_early_ack();
+  case_snoop_early_ack();
   case_recovery();
   case_park_after_retire();
   case_wake();

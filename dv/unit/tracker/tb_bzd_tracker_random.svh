@@ -60,14 +60,18 @@ function automatic void answer_allocation(int c, int tid, bit [GEN_W-1:0] gen, b
       end
     end
     TRK_EVICT_BLOCK: begin
-      // Report the BackInv of an owned block, which counts for nothing at a block victim
-      if (d.count == 1) void'(push_report(c + 1, tid, gen, GROUP_BLOCKS'(1) << d.addr[3:0]));
-      foreach (d.pending_cores[core]) begin
+      // Report the BackInv of an owned block, or one Inv per sharer in ascending order
+      int step = 0;
+      bit [GROUP_BLOCKS-1:0] mask = (d.count == 1) ? GROUP_BLOCKS'(1) << d.addr[3:0] : '0;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        int report;
         if (!d.pending_cores[core]) continue;
-        due = c + random_range(ack_delay_min, ack_delay_max);
+        report = push_report(c + 1 + step, tid, gen, mask, core);
+        due = c + 1 + step + random_range(ack_delay_min, ack_delay_max);
+        step++;
         if (d.count == 1 && $urandom_range(1))
           void'(push_ack(
-              due - 1, make_ack(OP_WBDATA, core, tid, gen, d.addr, '0, 0), 1, use_serial
+              due - 1, make_ack(OP_WBDATA, core, tid, gen, d.addr, '0, 0), 1, use_serial, report
           ));
         void'(push_ack(
             due,
@@ -75,7 +79,8 @@ function automatic void answer_allocation(int c, int tid, bit [GEN_W-1:0] gen, b
                 OP_INVACK, core, tid, gen, d.addr, GROUP_BLOCKS'(1) << d.addr[3:0], 0
             ),
             1,
-            use_serial
+            use_serial,
+            report
         ));
       end
     end
@@ -112,17 +117,21 @@ function automatic void answer_allocation(int c, int tid, bit [GEN_W-1:0] gen, b
       bit [GROUP_BLOCKS-1:0] mask = d.region_lock ? bzd_region_mask(
           d.addr, d.rlog
       ) : GROUP_BLOCKS'(1) << d.addr[3:0];
-      for (int core = 0; core < NUM_CORES; core++)
-      void'(push_ack(
-          c + random_range(
-              ack_delay_min, 4 * ack_delay_max
-          ),
-          make_ack(
-              OP_INVACK, core, tid, gen, d.addr, mask, 0
-          ),
-          1,
-          use_serial
-      ));
+      // One BackInv per core in ascending order, each answered after its report
+      for (int core = 0; core < NUM_CORES; core++) begin
+        int report = push_report(c + 1 + core, tid, gen, mask, core);
+        void'(push_ack(
+            c + 1 + core + random_range(
+                ack_delay_min, 4 * ack_delay_max
+            ),
+            make_ack(
+                OP_INVACK, core, tid, gen, d.addr, mask, 0
+            ),
+            1,
+            use_serial,
+            report
+        ));
+      end
     end
   endcase
 endfunction
@@ -148,8 +157,8 @@ function automatic void schedule_compack(int c, int tid);
   ));
 endfunction
 
-// Owner's InvAck or WbData of a region victim block whose BackInv has not left, holding that
-// report back until the acknowledgement has been screened
+// InvAck or WbData of an eviction or recovery target whose Inv or BackInv has not left,
+// holding that report back until the acknowledgement has been screened
 function automatic void inject_early();
   int waiting[$];
   report_item_t item;
@@ -159,21 +168,35 @@ function automatic void inject_early();
   bzd_ack_t a;
   foreach (report_queue[i]) begin
     t = model.trk[report_queue[i].tid];
-    if (t.active && t.data.kind == TRK_EVICT_REGION && t.gen == report_queue[i].gen &&
-        $onehot(report_queue[i].mask))
+    if (t.active && t.data.kind != TRK_REQ && t.gen == report_queue[i].gen &&
+        (t.data.kind != TRK_EVICT_REGION || $onehot(report_queue[i].mask)))
       waiting.push_back(i);
   end
   if (waiting.size() == 0) return;
   item = report_queue[waiting[$urandom_range(waiting.size()-1)]];
   t = model.trk[item.tid];
-  block = $clog2(item.mask);
-  key = int'(item.tid) * GROUP_BLOCKS + block;
-  if (hostile_hold.exists(key) && !ack_done.exists(hostile_hold[key])) return;
+
+  // Answer a region victim's block as its owner
+  if (t.data.kind == TRK_EVICT_REGION) begin
+    block = $clog2(item.mask);
+    key = block_key(item.tid, block);
+    if (held(key)) return;
+    if ($urandom_range(1))
+      a = make_ack(OP_INVACK, t.data.requester, item.tid, t.gen, t.data.addr, item.mask, 0);
+    else
+      a = make_ack(OP_WBDATA, t.data.requester, item.tid, t.gen,
+                   bzd_group_base(t.data.addr) | BADDR_W'(block), '0, 0);
+    hostile_hold[key] = push_ack(cycle, a, 0, -1);
+    return;
+  end
+
+  // Answer a block victim or recovery as the reported core, with the mask that core will get
+  key = core_key(item.tid, item.core);
+  if (held(key)) return;
   if ($urandom_range(1))
-    a = make_ack(OP_INVACK, t.data.requester, item.tid, t.gen, t.data.addr, item.mask, 0);
+    a = make_ack(OP_INVACK, item.core, item.tid, t.gen, t.data.addr, item.mask, 0);
   else
-    a = make_ack(OP_WBDATA, t.data.requester, item.tid, t.gen,
-                 bzd_group_base(t.data.addr) | BADDR_W'(block), '0, 0);
+    a = make_ack(OP_WBDATA, item.core, item.tid, t.gen, t.data.addr, '0, 0);
   hostile_hold[key] = push_ack(cycle, a, 0, -1);
 endfunction
 
@@ -603,8 +626,11 @@ task automatic run_random();
       model.stat_stale_gen);
   $display("random: %0d ReadSend and %0d GrantM follow-ups, %0d CompAcks ahead of the count",
            model.stat_follow_llc, model.stat_follow_rsp, model.stat_compack_first);
-  $display("random: %0d BackInv reports, %0d region victim acknowledgements ahead of theirs",
+  $display("random: %0d Inv and BackInv reports, %0d acknowledgements ahead of theirs rejected",
            model.stat_sent_reports, model.stat_early_rejected);
+  $display("random: of those, %0d from region victim owners and %0d from block victim or recovery cores",
+           model.stat_early_rejected - model.stat_early_core_rejected,
+           model.stat_early_core_rejected);
   $display(
       "random: %0d parks (%0d ready at once), %0d re-parks, %0d issues, %0d cycles with the queue full",
       model.stat_parks, model.stat_parks_ready, model.stat_reparks, model.stat_issues,
@@ -638,8 +664,10 @@ task automatic run_random();
   directed_check(model.stat_follow_llc > 0 && model.stat_follow_rsp > 0,
                  "a follow-up port never used");
   directed_check(model.stat_compack_first > 0, "no CompAck ahead of the acknowledgements");
-  directed_check(model.stat_early_rejected > 0,
+  directed_check(model.stat_early_rejected > model.stat_early_core_rejected,
                  "no region victim acknowledgement arrived ahead of its BackInv report");
+  directed_check(model.stat_early_core_rejected > 0,
+                 "no block victim or recovery acknowledgement arrived ahead of its report");
   directed_check(model.stat_blk_hits > 0 && model.stat_reg_hits > 0 && model.stat_rq_hits > 0,
                  "a search result kind never hit");
 endtask
