@@ -46,6 +46,7 @@ bzd_search_if.sv
 bzd_ack_if.sv
 bzd_follow_if.sv
 bzd_event_if.sv
+bzd_sent_if.sv
 bzd_arb_rr.sv
 bzd_tracker_pool.sv
 bzd_tracker_screen.sv
@@ -63,6 +64,7 @@ rtl/if/bzd_search_if.sv
 rtl/if/bzd_ack_if.sv
 rtl/if/bzd_follow_if.sv
 rtl/if/bzd_event_if.sv
+rtl/if/bzd_sent_if.sv
 rtl/lib/bzd_arb_rr.sv
 ${BZD_FV_RTL}/bzd_tracker_pkg.sv
 ${BZD_FV_RTL}/bzd_tracker_pool.sv

@@ -32,6 +32,13 @@ module bzd_tracker_fv
     input logic     rsp_ready,
     input logic     llc_ready,
 
+    // Inv and BackInv reports from snoop out
+    input logic                    sent_valid,
+    input logic [       TRK_W-1:0] sent_tid,
+    input logic [       GEN_W-1:0] sent_gen,
+    input logic [      CORE_W-1:0] sent_core,
+    input logic [GROUP_BLOCKS-1:0] sent_mask,
+
     // Choices of the properties: a tracker, a block and a core fixed for the trace, and a
     // per-cycle pick
     input logic [  TRK_W-1:0] pick_tracker,
@@ -45,6 +52,7 @@ module bzd_tracker_fv
   bzd_ack_if ack ();
   bzd_follow_if fol ();
   bzd_event_if ev ();
+  bzd_sent_if sent ();
 
   // Harness state
   logic                              first = 1'b1;
@@ -76,6 +84,8 @@ module bzd_tracker_fv
   logic           [       GEN_W-1:0] gen           [NUM_TRACKERS];
   bzd_trk_alloc_t                    trk           [NUM_TRACKERS];
   logic           [NUM_TRACKERS-1:0] compack_due;
+  logic           [GROUP_BLOCKS-1:0] sent_blocks   [NUM_TRACKERS];
+  logic           [   NUM_CORES-1:0] sent_cores    [NUM_TRACKERS];
   logic           [NUM_TRACKERS-1:0] retirable;
   logic           [   TRK_CNT_W-1:0] free_count;
   logic           [       TRK_W-1:0] alloc_tid     [           2];
@@ -107,6 +117,7 @@ module bzd_tracker_fv
       .srch (srch),
       .ack  (ack),
       .fol  (fol),
+      .sent (sent),
       .ev   (ev)
   );
 
@@ -115,6 +126,8 @@ module bzd_tracker_fv
   assign gen = u_dut.gen;
   assign trk = u_dut.trk;
   assign compack_due = u_dut.compack_due;
+  assign sent_blocks = u_dut.u_screen.sent_blocks;
+  assign sent_cores = u_dut.u_screen.sent_cores;
   assign retirable = u_dut.u_pool.retire_candidates;
   assign free_count = srch.free_count;
   assign alloc_tid = srch.alloc_tid;
@@ -271,10 +284,15 @@ module bzd_tracker_fv
     end
   end
 
-  // Leave response in and the sinks unconstrained
+  // Leave response in, the sinks and the Inv and BackInv reports unconstrained
   assign ack.valid = ack_valid;
   assign ack.ack = ack_msg;
   assign fol.rsp_ready = rsp_ready;
   assign fol.llc_ready = llc_ready;
+  assign sent.valid = sent_valid;
+  assign sent.tid = sent_tid;
+  assign sent.gen = sent_gen;
+  assign sent.core = sent_core;
+  assign sent.mask = sent_mask;
 
 endmodule

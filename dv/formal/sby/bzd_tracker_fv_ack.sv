@@ -8,6 +8,7 @@ module bzd_tracker_fv_ack
     input logic                              clk,
     input logic                              rst_n,
     input logic                              pick_now,
+    input logic           [       TRK_W-1:0] tracker_x,
     input logic                              ack_valid,
     input bzd_ack_t                          ack_msg,
     input logic                              ack_ready,
@@ -15,19 +16,34 @@ module bzd_tracker_fv_ack
     input logic           [NUM_TRACKERS-1:0] active,
     input logic           [       GEN_W-1:0] gen        [NUM_TRACKERS],
     input bzd_trk_alloc_t                    trk        [NUM_TRACKERS],
-    input logic           [NUM_TRACKERS-1:0] compack_due
+    input logic           [NUM_TRACKERS-1:0] compack_due,
+    input logic                              do_alloc,
+    input logic                              do_evict,
+    input logic           [       TRK_W-1:0] alloc_tid  [           2],
+    input logic                              sent_valid,
+    input logic           [       TRK_W-1:0] sent_tid,
+    input logic           [       GEN_W-1:0] sent_gen,
+    input logic           [      CORE_W-1:0] sent_core,
+    input logic           [GROUP_BLOCKS-1:0] sent_mask,
+    input logic           [GROUP_BLOCKS-1:0] sent_blocks[NUM_TRACKERS],
+    input logic           [   NUM_CORES-1:0] sent_cores [NUM_TRACKERS]
 );
 
   bzd_trk_alloc_t                    entry;
   logic                              live;
+  logic                              watched;
   logic                              from_pending_core;
+  logic                              from_snooped_core;
   logic                              from_owner;
   logic                              same_block;
   logic                              same_group;
   logic                              in_lock;
   logic           [GROUP_BLOCKS-1:0] own_block;
   logic           [GROUP_BLOCKS-1:0] lock_blocks;
-  logic                              one_pending_block;
+  logic                              one_open_block;
+  logic           [GROUP_BLOCKS-1:0] reported_blocks;
+  logic           [   NUM_CORES-1:0] reported_cores;
+  logic           [GROUP_BLOCKS-1:0] open_blocks;
   logic                              awaited;
   logic                              repeated;
 
@@ -35,10 +51,28 @@ module bzd_tracker_fv_ack
   logic                              kept;
   bzd_ack_t                          kept_ack;
 
+  // Collect the Inv and BackInv reports of the watched tracker's current use
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reported_blocks <= '0;
+      reported_cores  <= '0;
+    end else if ((do_alloc && alloc_tid[0] == tracker_x) ||
+                 (do_evict && alloc_tid[1] == tracker_x)) begin
+      reported_blocks <= '0;
+      reported_cores  <= '0;
+    end else if (sent_valid && sent_tid == tracker_x && active[tracker_x] &&
+                 gen[tracker_x] == sent_gen) begin
+      reported_blocks <= reported_blocks | sent_mask;
+      reported_cores  <= reported_cores | (NUM_CORES'(1) << sent_core);
+    end
+  end
+
   // Read the addressed tracker
   assign entry = trk[ack_msg.tracker];
   assign live = active[ack_msg.tracker] && gen[ack_msg.tracker] == ack_msg.gen;
+  assign watched = ack_msg.tracker == tracker_x;
   assign from_pending_core = entry.pending_cores[ack_msg.src];
+  assign from_snooped_core = from_pending_core && reported_cores[ack_msg.src];
   assign from_owner = ack_msg.src == entry.requester;
   assign same_block = ack_msg.addr == entry.addr;
   assign same_group = (ack_msg.addr >> 4) == (entry.addr >> 4);
@@ -54,11 +88,14 @@ module bzd_tracker_fv_ack
     end
   end
 
-  assign one_pending_block = (ack_msg.mask != '0) &&
+  // Take a region victim's block as open once it is pending and its BackInv was reported
+  assign open_blocks = entry.pending_blocks & reported_blocks;
+  assign one_open_block = (ack_msg.mask != '0) &&
       ((ack_msg.mask & (ack_msg.mask - 1'b1)) == '0) &&
-      ((ack_msg.mask & entry.pending_blocks) == ack_msg.mask);
+      ((ack_msg.mask & open_blocks) == ack_msg.mask);
 
-  // Decide which messages the tracker awaits, one row per case of the screening table
+  // Decide which messages the tracker awaits, one row per case of the screening table. Block
+  // victims and recoveries await a core only once its Inv or BackInv was reported.
   always_comb begin
     awaited = 1'b0;
     case (ack_msg.opcode)
@@ -68,12 +105,12 @@ module bzd_tracker_fv_ack
           awaited = entry.follow != FOLLOW_FWD && from_pending_core && same_block &&
               ack_msg.mask == '0;
           TRK_EVICT_BLOCK:
-          awaited = from_pending_core && same_block &&
+          awaited = from_snooped_core && same_block &&
               (ack_msg.mask == '0 || ack_msg.mask == own_block);
           TRK_RECOVER:
-          awaited = from_pending_core && same_block &&
+          awaited = from_snooped_core && same_block &&
               ack_msg.mask == (entry.region_lock ? lock_blocks : own_block);
-          TRK_EVICT_REGION: awaited = from_owner && same_block && one_pending_block;
+          TRK_EVICT_REGION: awaited = from_owner && same_block && one_open_block;
           default: awaited = 1'b0;
         endcase
       end
@@ -83,10 +120,10 @@ module bzd_tracker_fv_ack
       end
       OP_WBDATA: begin
         case (entry.kind)
-          TRK_EVICT_BLOCK: awaited = from_pending_core && same_block;
-          TRK_RECOVER: awaited = from_pending_core && in_lock;
+          TRK_EVICT_BLOCK: awaited = from_snooped_core && same_block;
+          TRK_RECOVER: awaited = from_snooped_core && in_lock;
           TRK_EVICT_REGION:
-          awaited = from_owner && same_group && entry.pending_blocks[ack_msg.addr[3:0]];
+          awaited = from_owner && same_group && open_blocks[ack_msg.addr[3:0]];
           default: awaited = 1'b0;
         endcase
       end
@@ -95,9 +132,10 @@ module bzd_tracker_fv_ack
     endcase
   end
 
-  // Prove the screen: accepted exactly when awaited by a live tracker
+  // Prove the screen for the watched tracker, which can be any: accepted exactly when awaited
+  // by a live tracker
   always_comb begin
-    if (rst_n) begin
+    if (rst_n && watched) begin
       if (ack_accept) assert (ack_valid && ack_ready && live && awaited);
       if (ack_valid && ack_ready && live && awaited) assert (ack_accept);
     end
@@ -128,10 +166,13 @@ module bzd_tracker_fv_ack
     if (rst_n && repeated) assert (!ack_accept);
   end
 
-  // Lemmas: the answered target stays answered while that use of the tracker lasts, and every
-  // active tracker has a legal kind, lock grain and region size
+  // Lemmas: the answered target stays answered while that use of the tracker lasts, every
+  // active tracker has a legal kind, lock grain and region size, and the screen holds the
+  // watched tracker's reports as collected above
   always_comb begin
     if (rst_n) begin
+      assert (sent_blocks[tracker_x] == reported_blocks);
+      assert (sent_cores[tracker_x] == reported_cores);
       for (int i = 0; i < NUM_TRACKERS; i++) begin
         if (active[i]) begin
           assert (trk[i].rlog <= RLOG_W'(MAX_RLOG) && trk[i].kind <= 3'(TRK_RECOVER));

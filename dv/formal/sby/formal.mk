@@ -14,8 +14,10 @@ FORMAL_RTL := $(filter-out %_chk.sv,$(wildcard rtl/tracker/*.sv))
 # Proofs on the unchanged unit, each a task of the .sby file
 FORMAL_PROOFS := locks count ack retry progress
 
-# Planted faults: the file, the line as written and the faulty line. Each is applied to a copy
-# and run as the task of its proof, or as the bounded task given, which must fail.
+# Planted faults: the file, the line as written, the faulty line and the task that must fail
+# (the fault's own name when not given). Each is applied to a copy of the unit.
+FORMAL_FAULTS := locks count ack ack_sent retry progress
+
 FAULT_locks_FILE := bzd_tracker_search.sv
 FAULT_locks_FROM := assign block_match[i] = active[i] && !trk[i].region_lock
 FAULT_locks_TO := assign block_match[i] = active[i] && trk[i].region_lock
@@ -26,6 +28,10 @@ FAULT_ack_FILE := bzd_tracker_screen.sv
 FAULT_ack_FROM := assign entry_live = active[ack.tracker] && (gen[ack.tracker] == ack.gen);
 FAULT_ack_TO := assign entry_live = active[ack.tracker];
 FAULT_ack_TASK := ack_bmc
+FAULT_ack_sent_FILE := bzd_tracker_screen.sv
+FAULT_ack_sent_FROM := assign core_gated = (trk[t].kind == TRK_EVICT_BLOCK) || (trk[t].kind == TRK_RECOVER);
+FAULT_ack_sent_TO := assign core_gated = (trk[t].kind == TRK_EVICT_BLOCK);
+FAULT_ack_sent_TASK := ack_bmc
 FAULT_retry_FILE := bzd_retry_queue.sv
 FAULT_retry_FROM := older[e] <= used;
 FAULT_retry_TO := older[e] <= ~used;
@@ -34,8 +40,8 @@ FAULT_progress_FROM := WAIT_SET: wake[e] = (ret_set == entry_wait[e].set);
 FAULT_progress_TO := WAIT_SET: wake[e] = (ret_set == entry_wait[e].set) && (ret_tid == entry_wait[e].tid);
 
 PROOF_RESULTS := $(FORMAL_PROOFS:%=$(FORMAL_DIR)/%.result)
-FAULT_RESULTS := $(FORMAL_PROOFS:%=$(FORMAL_DIR)/fault-%.result)
-FAULT_UNITS := $(FORMAL_PROOFS:%=$(FORMAL_DIR)/rtl/fault-%/.done)
+FAULT_RESULTS := $(FORMAL_FAULTS:%=$(FORMAL_DIR)/fault-%.result)
+FAULT_UNITS := $(FORMAL_FAULTS:%=$(FORMAL_DIR)/rtl/fault-%/.done)
 FORMAL_RESULTS := $(PROOF_RESULTS) $(FAULT_RESULTS)
 
 # Run every proof and every planted fault, then report them all
@@ -45,21 +51,34 @@ formal:
 	done; \
 	if [[ -n $$missing ]]; then echo "formal: not installed:$$missing"; exit 1; fi
 	@rm -f $(FORMAL_RESULTS)
-	@echo "Running $(words $(FORMAL_PROOFS)) proofs and $(words $(FORMAL_PROOFS)) planted faults, $(FORMAL_JOBS) at a time"
-	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) -f $(firstword $(MAKEFILE_LIST)) $(FORMAL_RESULTS) || true
-	@echo "Formal results"; status=0; \
+	@echo "Running $(words $(FORMAL_PROOFS)) proofs and $(words $(FORMAL_FAULTS)) planted faults, $(FORMAL_JOBS) at a time"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) -f $(firstword $(MAKEFILE_LIST)) $(FORMAL_RESULTS) || true; \
+	echo "Formal results"; status=0; \
+	printf '%-20s %-6s %-26s %8s\n' run result scope seconds; \
 	for result in $(FORMAL_RESULTS); do \
-	  if [[ -f $$result ]]; then cat $$result; else echo "FAIL $$(basename $$result .result): no result"; fi; \
-	  grep -q '^PASS' $$result 2> /dev/null || status=1; \
+	  run=$$(basename $$result .result); \
+	  if [[ -f $$result ]]; then \
+	    IFS='|' read -r verdict scope seconds detail < $$result; \
+	  else \
+	    verdict=FAIL; scope="-"; seconds="-"; detail="no result"; \
+	  fi; \
+	  printf '%-20s %-6s %-26s %8s  %s\n' $$run "$$verdict" "$$scope" "$$seconds" "$$detail"; \
+	  [[ $$verdict == PASS ]] || status=1; \
 	done; \
+	echo "Formal took $$(( $$(date +%s) - start )) s with $(FORMAL_JOBS) runs at a time"; \
+	if [[ $$status == 0 ]]; then echo "formal: every proof passed and every planted fault was caught"; \
+	else echo "formal: FAILED"; fi; \
 	exit $$status
 
-# Copy the unit, with one portable spelling that the proof front end needs
+# The same run for CI, with one run per core
+formal-ci: FORMAL_JOBS := $(shell nproc)
+formal-ci: formal
+
+# Copy the unit, which the planted faults then change
 $(FORMAL_DIR)/rtl/unit/.done: $(FORMAL_RTL)
 	@mkdir -p $(@D)
-	@for file in $(FORMAL_RTL); do \
-	  perl -pe 's/\$$onehot\(([^()]*)\)/(\$$countones($$1) == 1)/g' $$file > $(@D)/$$(basename $$file); \
-	done
+	@cp $(FORMAL_RTL) $(@D)/
 	@touch $@
 
 # Apply one planted fault to a copy of the unit
@@ -73,26 +92,29 @@ $(FAULT_UNITS): $(FORMAL_DIR)/rtl/fault-%/.done: $(FORMAL_DIR)/rtl/unit/.done
 	@touch $@
 
 # $(call formal_run,RUN,TASK,RTL DIR,EXPECTED STATUS,FAULT)
+# A result file holds verdict|scope|seconds|detail.
 define formal_run
 	@echo "START $(1)"
 	@rm -rf $(FORMAL_DIR)/$(1)
-	@BZD_FV_RTL=$(abspath $(3)) timeout $(FORMAL_TIME_LIMIT) $(SBY) -f -d $(FORMAL_DIR)/$(1) $(FORMAL_SBY) $(2) \
-	  > $(FORMAL_DIR)/$(1).log 2>&1 || true
-	@dir=$(FORMAL_DIR)/$(1); \
+	@start=$$(date +%s); \
+	BZD_FV_RTL=$(abspath $(3)) timeout $(FORMAL_TIME_LIMIT) $(SBY) -f -d $(FORMAL_DIR)/$(1) $(FORMAL_SBY) $(2) \
+	  > $(FORMAL_DIR)/$(1).log 2>&1; \
+	seconds=$$(( $$(date +%s) - start )); \
+	dir=$(FORMAL_DIR)/$(1); \
 	status=$$(awk '{print $$1; exit}' $$dir/status 2> /dev/null); \
 	mode=$$(awk '$$1 == "mode" {print $$2}' $$dir/config.sby 2> /dev/null); \
 	depth=$$(awk '$$1 == "depth" {print $$2}' $$dir/config.sby 2> /dev/null); \
 	where=$$(grep -m 1 -o 'failed assertion [^ ]* at [^ ]*' $$dir/logfile.txt 2> /dev/null | awk '{print $$NF}'); \
-	if [[ $$mode == prove ]]; then scope="proved by k-induction of depth $$depth"; \
-	else scope="no failure within $$depth cycles after reset"; fi; \
-	if [[ -z $$status ]]; then line="FAIL $(1): no answer within $(FORMAL_TIME_LIMIT) s, see $$dir.log"; \
-	elif [[ $(4) == PASS && $$status == PASS ]]; then line="PASS $(1): $$scope"; \
-	elif [[ $(4) == PASS ]]; then line="FAIL $(1): $$status at $$where, see $$dir/logfile.txt"; \
-	elif [[ $$status == FAIL ]]; then line="PASS $(1): fault caught at $$where ($(5))"; \
-	elif [[ $$status == PASS ]]; then line="FAIL $(1): fault not caught, $$scope ($(5))"; \
-	else line="FAIL $(1): $$status, see $$dir/logfile.txt"; fi; \
+	if [[ $$mode == prove ]]; then scope="full, k-induction $$depth"; \
+	else scope="bounded, $$depth cycles"; fi; \
+	if [[ -z $$status ]]; then line="FAIL|$$scope|$$seconds|no answer within $(FORMAL_TIME_LIMIT) s, see $$dir.log"; \
+	elif [[ $(4) == PASS && $$status == PASS ]]; then line="PASS|$$scope|$$seconds|proved"; \
+	elif [[ $(4) == PASS ]]; then line="FAIL|$$scope|$$seconds|$$status at $$where, see $$dir/logfile.txt"; \
+	elif [[ $$status == FAIL ]]; then line="PASS|$$scope|$$seconds|fault caught at $$where ($(5))"; \
+	elif [[ $$status == PASS ]]; then line="FAIL|$$scope|$$seconds|fault not caught ($(5))"; \
+	else line="FAIL|$$scope|$$seconds|$$status, see $$dir/logfile.txt"; fi; \
 	echo "$$line" > $(FORMAL_DIR)/$(1).result; \
-	echo "DONE  $$line"
+	echo "DONE  $(1): $$line"
 endef
 
 $(FAULT_RESULTS): $(FORMAL_DIR)/fault-%.result: $(FORMAL_DIR)/rtl/fault-%/.done $(FORMAL_SBY)
@@ -101,4 +123,4 @@ $(FAULT_RESULTS): $(FORMAL_DIR)/fault-%.result: $(FORMAL_DIR)/rtl/fault-%/.done 
 $(PROOF_RESULTS): $(FORMAL_DIR)/%.result: $(FORMAL_DIR)/rtl/unit/.done $(FORMAL_SBY)
 	$(call formal_run,$*,$*,$(FORMAL_DIR)/rtl/unit,PASS,)
 
-.PHONY: formal
+.PHONY: formal formal-ci
