@@ -413,6 +413,19 @@ module bzd_tracker_chk
   a_rsp_live :
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_valid |-> active[rsp_msg.tracker] && gen[rsp_msg.tracker] == rsp_msg.gen);
+
+  // Follow-ups carry their tracker's fields on the channel of its follow-up kind
+  a_llc_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llc_valid |-> llc_cmd.op == LLC_READSEND && trk[llc_cmd.tracker].follow != FOLLOW_GRANTM &&
+      llc_cmd.addr == trk[llc_cmd.tracker].addr && llc_cmd.core == trk[llc_cmd.tracker].requester &&
+      llc_cmd.txn == trk[llc_cmd.tracker].txn && llc_cmd.grant == trk[llc_cmd.tracker].grant);
+  a_rsp_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid |-> rsp_msg.opcode == OP_GRANTM && trk[rsp_msg.tracker].follow == FOLLOW_GRANTM &&
+      rsp_msg.addr == trk[rsp_msg.tracker].addr && rsp_msg.txn == trk[rsp_msg.tracker].txn &&
+      rsp_msg.targets == (NUM_CORES'(1) << trk[rsp_msg.tracker].requester));
+
   a_rq_ready_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rq_ready |-> rq_valid);
 
