@@ -296,12 +296,20 @@ echoes tracker, generation, address and mask and comes after any data that the
 snoop causes. The acknowledgement of Inv and BackInv is InvAck, that of FwdGetS
 and FwdGetM is FwdAck.
 
-A region victim checks block by block that the owner answers a BackInv that
-has left the slice. The owner's InvAck or WbData for a block is accepted only
-when response in takes its last flit in a cycle after the one in which that
-block's BackInv was valid on snoop out. One that comes earlier cannot answer the
-BackInv, so it is rejected as not expected (type 6), and the tracker still
-awaits the answer.
+Evictions and recoveries check that every answer follows a snoop that has left
+the slice. A region victim checks block by block. The owner's InvAck or WbData
+for a block is accepted only when response in takes its last flit in a cycle
+after the one in which that block's BackInv was valid on snoop out. A block
+victim (S or EM) and a recovery check core by core. A core's InvAck or WbData is
+accepted only when response in takes its last flit in a cycle after the one in
+which the Inv or BackInv of that tracker to that core was valid on snoop out.
+For a recovery this is the one BackInv that the core receives. A message that
+comes earlier cannot answer its snoop, so it is rejected as not expected
+(type 6), and the tracker still awaits the answer.
+
+Request trackers do not make this check. An InvAck, FwdAck or FwdData that
+answers a request's snoop before that snoop has left is judged only by the
+conditions in "Rejected and stale messages".
 
 A request tracker awaits one acknowledgement per snoop it sent and the
 requester's CompAck. The CompAck may arrive before, between or after the
@@ -440,7 +448,8 @@ Mode write while busy             APB         PSLVERR                           
 
 An acknowledgement (InvAck, FwdAck, CompAck) or data message (FwdData, WbData)
 is accepted only when its tracker is active, its generation and address match,
-and its source is awaited: a snooped core that has not yet answered, the
+and its source is awaited: a snooped core that has not yet answered (for a block
+victim or recovery, only once that core's Inv or BackInv has left), the
 recorded owner for a region victim with the block's bit still pending and its
 BackInv sent (see "Snoops and acknowledgements"), or the requester for a
 CompAck not yet received. WbData is accepted only by an

@@ -35,6 +35,7 @@ follow              2       Follow-up: none, ReadSend, GrantM or forward
 pending_cores       128     Cores that still owe an acknowledgement
 pending_blocks      16      Region victim blocks still owed, by block index in the group
 sent_blocks         16      Blocks whose BackInv has left on snoop out, kept by the screen
+sent_cores          128     Cores whose Inv or BackInv has left on snoop out, kept by the screen
 count               8       Acknowledgements still owed
 compack_due         1       CompAck expected and not yet received
 data_sent           1       ``data_sent`` of the accepted FwdAck
@@ -88,21 +89,23 @@ Acknowledgement screening
 decided in the cycle of ``ack.valid`` from the tracker that ``ack.tracker``
 names. Every message needs that tracker to be active with a generation equal
 to ``ack.gen``. The table gives the further conditions. "Pending core" means
-that the source's bit is set in ``pending_cores``.
+that the source's bit is set in ``pending_cores``, and "sent core" that it is
+set in ``sent_cores``.
 
 =========== ===================== ===================================================================
 Message     Tracker               Accepted when
 =========== ===================== ===================================================================
 InvAck      request, no forward   pending core, address equal, mask zero
-InvAck      block victim          pending core, address equal, mask zero or the block's own bit
-InvAck      recovery              pending core, address equal, mask equal to the region's blocks
-                                  (region lock) or the block's own bit
+InvAck      block victim          pending and sent core, address equal, mask zero or the block's
+                                  own bit
+InvAck      recovery              pending and sent core, address equal, mask equal to the region's
+                                  blocks (region lock) or the block's own bit
 InvAck      region victim         source is the owner, address equal to the region's first block,
                                   one-hot mask whose block is still pending and sent
 FwdAck      request with forward  pending core, address equal
 FwdData     request with forward  pending core, address equal
-WbData      block victim          pending core, address equal
-WbData      recovery              pending core, address in the locked block or region
+WbData      block victim          pending and sent core, address equal
+WbData      recovery              pending and sent core, address in the locked block or region
 WbData      region victim         source is the owner, address in the region's 16-block group, and
                                   that block still pending and sent
 CompAck     any                   CompAck due, source is the requester, address equal
@@ -117,28 +120,36 @@ source and address, one cycle later.
 A WbData is never accepted for a request tracker, because no snoop of a request
 asks for a writeback and the data would reach the LLC.
 
-BackInv reports
----------------
+Snoop reports
+-------------
 
-A region victim accepts the owner's answer for a block only once that block's
-BackInv has left the slice. Otherwise an early InvAck would release a block
-that the owner may still hold dirty, and the next GetS would read stale data
-from the LLC. The pacer handing the BackInv to the snoop port is not enough,
-because the flit can still wait there for a credit.
+An eviction or recovery tracker accepts an answer only once the snoop that it
+answers has left the slice. Otherwise an early InvAck would release a block
+that its holder may still have dirty, and the next GetS would read stale data
+from the LLC. A snoop handed to the snoop port is not enough, because its flit
+can still wait there for a credit.
 
-The protocol unit reports every BackInv flit that leaves on snoop out on
-``sent`` (tracker id, generation and mask of the header), registered, so the
-report arrives in the cycle after the flit. A report that names an active
-tracker with its own generation sets its mask bits in that tracker's
-``sent_blocks``, which allocation clears. The screen compares against the
-bits set up to the previous cycle. An acknowledgement that response in takes
-in the cycle after the flit, which is the earliest a core can answer, reaches
-the screen in the cycle after the report and is therefore judged against it.
-Reports for other kinds of tracker set bits that are never read.
+The protocol unit reports every Inv and BackInv flit that leaves on snoop out
+on ``sent`` (tracker id, generation, target core and mask of the header),
+registered, so the report arrives in the cycle after the flit. A report that
+names an active tracker with its own generation sets its mask bits in that
+tracker's ``sent_blocks`` and its core's bit in ``sent_cores``. Allocation
+clears both. The screen compares against the bits set up to the previous
+cycle. An acknowledgement that response in takes in the cycle after the flit,
+which is the earliest a core can answer, reaches the screen in the cycle after
+the report and is therefore judged against it.
 
-The screen ANDs each tracker's ``pending_blocks`` and ``sent_blocks`` before
-the tracker multiplexer, so the path from the response-in event queue through
-screening to the free count gains no gate.
+A region victim reads ``sent_blocks``, since its BackInvs go one block at a
+time to one owner. A block victim and a recovery read ``sent_cores``, since
+they send one Inv or BackInv per core. A block victim in S and one in EM look
+the same to the tracker, so both check their cores, and the Invs of an S
+victim are reported for that reason. Request trackers read neither, and bits
+that reports set for them are never used.
+
+The screen ANDs each tracker's pending bitmaps with its sent bitmaps before the
+tracker multiplexer, so the path from the response-in event queue through
+screening to the free count gains no gate. The sent bitmaps add 64 times 144
+flip-flops to the unit.
 
 Follow-ups
 ----------
@@ -221,9 +232,18 @@ Checkers
 * A tracker retires only when finished, and a follow-up is owed only at count
   zero.
 * A region victim clears a pending block, and accepts WbData for a block, only
-  after a BackInv report for that block of its own use.
+  after a BackInv report for that block of its own use. A block victim or
+  recovery clears a pending core, and accepts WbData from a core, only after a
+  report of its own use for that core.
+* Every message on ``ack`` is accepted exactly when the screening table awaits
+  it from a live tracker.
+* A follow-up is sent at most once per use of a tracker, only at count zero and
+  when owed, and a tracker retires only after its owed follow-up has left.
 * Follow-up messages hold until ``ready`` and name an active tracker and its
   generation.
 * Retry entries are never lost (free count plus used entries equals 32), their
   ages form a strict order, every waiting entry has a live wake-up source, and
   the issued entry is the oldest ready one.
+* A waiting retry entry whose condition holds (its tracker and generation not
+  active, no active tracker in its set, or at least two free trackers) is no
+  longer waiting in the next cycle.

@@ -449,35 +449,34 @@ SymbiYosys proves properties of ``bzd_tracker`` at the full size of the
 package (64 trackers, 128-bit pending bitmaps, 32 retry entries). A harness
 (``dv/formal/sby/bzd_tracker_fv.sv``) instantiates the unit and plays the
 lookup pipeline against it. One property module per group is bound into the
-harness, and ``dv/formal/sby/bzd_tracker.sby`` holds one task per group.
+harness, and ``dv/formal/sby/bzd_tracker.sby`` holds one task per group. The
+proofs read the unit's files unchanged.
 
 Running the proofs
 ^^^^^^^^^^^^^^^^^^
 
-You run every proof and every planted fault with ``make formal``. Each run
-prints a ``START`` and a ``DONE`` line, and the target ends with one result
-line per run. The exit status is not zero when a proof fails or gives no
-answer, when a planted fault is not caught, or when a tool is missing. The
-whole target took 4 minutes on 8 cores. ``FORMAL_JOBS`` (8) sets the runs in
-parallel and ``FORMAL_TIME_LIMIT`` (540 seconds) limits each run. The logs and
+You run every proof and every planted fault with ``make formal``, or with
+``make formal-ci``, which is the same run with one proof per core. Each run
+prints a ``START`` and a ``DONE`` line, and the target ends with a summary of
+every run (result, whether it is full or bounded, its depth and its time in
+seconds) and its own total time. The exit status is not zero when a proof fails
+or gives no answer, when a planted fault is not caught, or when a tool is
+missing. ``FORMAL_JOBS`` (8) sets the runs in parallel and
+``FORMAL_TIME_LIMIT`` (540 seconds) limits each run. The logs and
 counterexamples of a run are in ``build/formal/RUN/``.
 
 The solver is bitwuzla through the SMT engine of SymbiYosys. Yices was tried
 first and returned counterexamples that a replay of their own witness in the
 Yosys simulator contradicted, so it is not used.
 
-The proof front end has no ``$onehot``. The target therefore reads a copy of
-the unit, in ``build/formal/rtl/unit``, in which every ``$onehot(x)`` is
-written ``($countones(x) == 1)``.
-
 Harness and assumptions
 ^^^^^^^^^^^^^^^^^^^^^^^
 
 The harness issues at most one lookup per cycle, either the oldest ready retry
-entry or a new request, and carries it from S1 to S5. Response in, the two
-follow-up sinks, the region size, the request fields and the allocation fields
-are unconstrained except by the following contracts from the microarchitecture
-notes.
+entry or a new request, and carries it from S1 to S5. Response in, the snoop
+reports on ``sent``, the two follow-up sinks, the region size, the request
+fields and the allocation fields are unconstrained except by the following
+contracts from the microarchitecture notes.
 
 * Reset is asserted in the first cycle only.
 * A new request issues only when the free retry entries exceed the new
@@ -500,6 +499,11 @@ notes.
 * A re-park carries the entry's own request, and a new park carries a request
   equal to no outstanding one, because a requester never reuses a transaction
   id before completion.
+
+The snoop reports are free in every cycle, so they may name any tracker,
+generation, core and mask, whether or not such a snoop was sent. The proofs
+therefore hold for every order and timing of reports that the snoop port can
+produce.
 
 Each proof also frees signals that its properties do not depend on (cut
 points), which only adds behaviour. The lock and wake-up proofs let any active
@@ -530,12 +534,13 @@ Task         Property                                               Result
              fields and generation, only when owed (ReadSend,
              GrantM, or a forward whose FwdAck had ``data_sent``
              0). A retired tracker had its CompAck when expected.
-``ack``      An acknowledgement or data message is accepted         full proof,
-             exactly when it is valid, ready, its tracker is        k-induction of
-             active with the same generation, and the screening     depth 2
-             table awaits it. An accepted InvAck, FwdAck or
-             CompAck offered again during the same use of the
-             tracker is rejected.
+``ack``      For any tracker, an acknowledgement or data message    full proof,
+             is accepted exactly when it is valid, ready, the       k-induction of
+             tracker is active with the same generation, and the    depth 2
+             screening table awaits it, the snoop reports included.
+             The property collects the reports of that tracker
+             itself. An accepted InvAck, FwdAck or CompAck offered
+             again during the same use of any tracker is rejected.
 ``retry``    A new park always finds an entry, free plus used       14 cycles
              entries equal 32, and the free count equals the
              parked requests not yet decided. A watched request
@@ -554,24 +559,54 @@ The count proof keeps the snooped cores of every allocation among cores 0 to
 128 possible targets the tenth cycle alone took the solver 7 minutes.
 The acknowledgement proof covers all 128 cores.
 
+The lock exclusion, the count and follow-up properties, the acknowledgement
+table, retry entry conservation, the age order and the wake bound are also
+concurrent assertions in ``bzd_tracker_chk`` and ``bzd_retry_queue_chk``, and
+run in every simulation of the unit and the top level. The checker computes the
+screening table from its own copy of the snoop reports. The duplicate check
+and the watched-request properties of the retry proof have no concurrent form.
+
 Planted faults
 ^^^^^^^^^^^^^^
 
 Each proof is shown able to fail. ``make formal`` applies one line below to a
 copy of the unit and runs the proof on it, and the run passes only when the
 proof fails. The lock, count, retry and wake-up faults use the bounded task of
-their proof. The acknowledgement fault uses ``ack_bmc``, a bounded task of 8
+their proof. The acknowledgement faults use ``ack_bmc``, a bounded task of 8
 cycles.
 
 ============ ======================= =========================================== =====================
-Task         File                    Faulty line                                 Caught in cycle
+Fault        File                    Faulty line                                 Caught in cycle
 ============ ======================= =========================================== =====================
 ``locks``    bzd_tracker_search.sv   ``block_match`` requires ``region_lock``    10, two block locks
 ``count``    bzd_tracker_screen.sv   an accepted FwdData also decrements         7, count steps down
 ``ack``      bzd_tracker_screen.sv   ``entry_live`` ignores the generation       6, late ack accepted
+``ack_sent`` bzd_tracker_screen.sv   a recovery ignores ``sent_cores``           6, early InvAck taken
 ``retry``    bzd_retry_queue.sv      a new entry's older set is ``~used``        7, entry in flight
 ``progress`` bzd_retry_queue.sv      a set wake also needs the tracker id        8, entry still waits
 ============ ======================= =========================================== =====================
+
+Results
+^^^^^^^
+
+``make formal-ci`` gave the results below on 8 cores, eight runs at a time. The
+whole target took 288 seconds.
+
+============== ======== ========================== =========
+Run            Result   Scope                      Seconds
+============== ======== ========================== =========
+locks          pass     bounded, 13 cycles         127
+count          pass     bounded, 12 cycles         222
+ack            pass     full, k-induction 2        116
+retry          pass     bounded, 14 cycles         136
+progress       pass     bounded, 20 cycles         288
+fault-locks    caught   bounded, 13 cycles         54
+fault-count    caught   bounded, 12 cycles         67
+fault-ack      caught   bounded, 8 cycles          59
+fault-ack_sent caught   bounded, 8 cycles          51
+fault-retry    caught   bounded, 14 cycles         39
+fault-progress caught   bounded, 20 cycles         60
+============== ======== ========================== =========
 
 Limits
 ^^^^^^
@@ -581,15 +616,9 @@ k-induction at full size was tried with lemmas on the search key, the lookups
 in flight, the free count, the pending bitmaps and the age matrix, with
 bitwuzla, boolector and ABC's PDR. None finished within 10 minutes, and
 bounded runs of btormc and of ABC reached fewer cycles than bitwuzla in the
-same time. Deeper or full proofs need the reduced sizes that the package
-does not yet offer for proofs.
+same time. Deeper or full proofs need reduced sizes, which the package does
+not offer for proofs.
 
 A generation repeats after 256 allocations of one tracker, so an
 acknowledgement delayed that long can be accepted by a later use. The
 duplicate check therefore covers only the use that accepted the original.
-
-The lock exclusion, the count properties other than the follow-up, retry
-entry conservation and the age order are also concurrent assertions in
-``bzd_tracker_chk`` and ``bzd_retry_queue_chk`` and run in simulation. The
-acknowledgement table, the single follow-up and the two-cycle wake bound have
-no concurrent form in the checkers yet.
