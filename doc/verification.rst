@@ -524,7 +524,8 @@ Task         Property                                               Result
 ``locks``    At most one active block lock on any block. At most    13 cycles
              one recovery lock on any region, never beside a region
              victim lock, and at most one region victim lock per
-             owner. Block and owner are chosen freely for the trace.
+             owner. Block and owner are chosen freely for the
+             trace.
 ``count``    For any tracker, a count decrements only when it is    12 cycles, snooped
              not zero and exactly once per accepted InvAck or       cores 0 to 7
              FwdAck. Once zero it stays zero, and the tracker
@@ -537,10 +538,10 @@ Task         Property                                               Result
 ``ack``      For any tracker, an acknowledgement or data message    full proof,
              is accepted exactly when it is valid, ready, the       k-induction of
              tracker is active with the same generation, and the    depth 2
-             screening table awaits it, the snoop reports included.
-             The property collects the reports of that tracker
-             itself. An accepted InvAck, FwdAck or CompAck offered
-             again during the same use of any tracker is rejected.
+             screening table awaits it, snoop reports included.
+             The property collects that tracker's reports itself.
+             An accepted InvAck, FwdAck or CompAck offered again
+             during the same use of any tracker is rejected.
 ``retry``    A new park always finds an entry, free plus used       14 cycles
              entries equal 32, and the free count equals the
              parked requests not yet decided. A watched request
