@@ -462,7 +462,7 @@ every run (result, whether it is full or bounded, its depth and its time in
 seconds) and its own total time. The exit status is not zero when a proof fails
 or gives no answer, when a planted fault is not caught, or when a tool is
 missing. ``FORMAL_JOBS`` (8) sets the runs in parallel and
-``FORMAL_TIME_LIMIT`` (540 seconds) limits each run. The logs and
+``FORMAL_TIME_LIMIT`` (900 seconds) limits each run. The logs and
 counterexamples of a run are in ``build/formal/RUN/``.
 
 The solver is bitwuzla through the SMT engine of SymbiYosys. Yices was tried
@@ -521,7 +521,7 @@ k-induction holds in every reachable state.
 ============ ====================================================== ====================
 Task         Property                                               Result
 ============ ====================================================== ====================
-``locks``    At most one active block lock on any block. At most    13 cycles
+``locks``    At most one active block lock on any block. At most    16 cycles
              one recovery lock on any region, never beside a region
              victim lock, and at most one region victim lock per
              owner. Block and owner are chosen freely for the
@@ -542,7 +542,7 @@ Task         Property                                               Result
              The property collects that tracker's reports itself.
              An accepted InvAck, FwdAck or CompAck offered again
              during the same use of any tracker is rejected.
-``retry``    A new park always finds an entry, free plus used       14 cycles
+``retry``    A new park always finds an entry, free plus used       17 cycles
              entries equal 32, and the free count equals the
              parked requests not yet decided. A watched request
              stays in exactly one entry until it is decided, is
@@ -590,23 +590,23 @@ Fault        File                    Faulty line                                
 Results
 ^^^^^^^
 
-``make formal-ci`` gave the results below on 8 cores, eight runs at a time. The
-whole target took 288 seconds.
+``make formal-ci`` gave the results below on 8 cores, eight runs at a time,
+while other builds shared the machine. The whole target took 519 seconds.
 
 ============== ======== ========================== =========
 Run            Result   Scope                      Seconds
 ============== ======== ========================== =========
-locks          pass     bounded, 13 cycles         127
-count          pass     bounded, 12 cycles         222
-ack            pass     full, k-induction 2        116
-retry          pass     bounded, 14 cycles         136
-progress       pass     bounded, 20 cycles         288
-fault-locks    caught   bounded, 13 cycles         54
-fault-count    caught   bounded, 12 cycles         67
-fault-ack      caught   bounded, 8 cycles          59
-fault-ack_sent caught   bounded, 8 cycles          51
-fault-retry    caught   bounded, 14 cycles         39
-fault-progress caught   bounded, 20 cycles         60
+locks          pass     bounded, 16 cycles         519
+count          pass     bounded, 12 cycles         343
+ack            pass     full, k-induction 2        191
+retry          pass     bounded, 17 cycles         445
+progress       pass     bounded, 20 cycles         417
+fault-locks    caught   bounded, 16 cycles         100
+fault-count    caught   bounded, 12 cycles         121
+fault-ack      caught   bounded, 8 cycles          108
+fault-ack_sent caught   bounded, 8 cycles          74
+fault-retry    caught   bounded, 17 cycles         56
+fault-progress caught   bounded, 20 cycles         83
 ============== ======== ========================== =========
 
 Limits

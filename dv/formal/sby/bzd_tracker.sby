@@ -10,10 +10,10 @@ ack_bmc ack_props queue_cut search_cut bounded
 bounded: mode bmc
 ~bounded: mode prove
 vcd off
-locks: depth 13
+locks: depth 16
 count: depth 12
 ack: depth 2
-retry: depth 14
+retry: depth 17
 progress: depth 20
 ack_bmc: depth 8
 
