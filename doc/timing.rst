@@ -68,41 +68,58 @@ paths that set it.
 Results
 -------
 
-The figures below were measured by ``make synth`` (balanced) and by the speed
-build above on the same RTL.
+The figures below were measured by ``make synth`` (balanced) on the RTL of
+this release. The speed-build figures are from an earlier run of the same
+flow, before the tracker credits, the mode sequence and the shared write
+buffer, and were not measured again.
 
 ========= ============== ========= ============== ============
 Unit      Module         Cells     Area (um2)     Flip-flops
 ========= ============== ========= ============== ============
-ingress   bzd_ingress       33,542        4,899.0        9,204
-dirarray  bzd_dirarray     151,629      198,495.6       10,572
-lookup    bzd_lookup        42,034        5,380.2        6,559
-tracker   bzd_tracker      119,829       16,656.1       21,067
-protocol  bzd_protocol      28,665        4,052.2        6,926
-evict     bzd_evict         33,767        4,487.4        5,392
-csr       bzd_csr            3,781          526.5          837
-total                      413,255      234,497.4       60,557
-========= ============== ========= ============== =====
+ingress   bzd_ingress       33,600        4,912.9        9,228
+dirarray  bzd_dirarray     152,929      198,663.8       10,576
+lookup    bzd_lookup        39,464        5,276.3        6,736
+tracker   bzd_tracker      158,618       21,755.8       30,251
+protocol  bzd_protocol      29,122        4,083.7        6,982
+evict     bzd_evict         33,601        4,475.2        5,408
+csr       bzd_csr            3,882          537.9          850
+total                      451,225      239,706.3       70,031
+========= ============== ========= ============== ============
+
+The dirarray area includes the macros, which take 176,671 um2 of the total.
+Most of the dirarray flip-flops hold the 40 lane entries of the write buffer
+and the codewords and syndromes that S2 registers for S3. The tracker gained
+8,192 flip-flops for the per-core record of snoops that have left, which
+screens the answers of block victims and recoveries.
+
 =================================== ============ =====================
 Figure                              Value        Make target
 =================================== ============ =====================
 fakeram7_256x256 macros             64           ``synth``
 fakeregfile_128x64 macros           2            ``synth``
-Setup slack, layout estimate        +6 ps        ``synth``
-Worst hold slack, fast corner       +14.3 ps     ``synth``
-Shortest period, speed build        1,603 ps     ``synth`` (speed)
-Setup margin at 2,780 ps, speed     1,177 ps     ``synth`` (speed)
+Setup slack, layout estimate        +3 ps        ``synth``
+Worst hold slack, fast corner       +15.3 ps     ``synth``
+Shortest period, speed build        1,603 ps     ``synth`` (speed, earlier run)
 =================================== ============ =====================
 
-No path fails at 2.78 ns. Built for speed, the design reaches 1.60 ns by the
-layout estimate, so every path has more than 1 ns of real margin at the slow
-corner before layout.
+By the layout estimate the latest paths are the S4 loop, from the S5 record
+through the bypass, the decision table and the victim choice back to the S5
+record (depth 43, +3.5 ps to +22 ps), then the snoop queue count to
+``snp_out_flit`` (depth 30, about +100 ps). The S4 loop is within 100 ps of
+the clock and is the path to watch at layout.
+
+No path fails at 2.78 ns. Built for speed in the earlier run, the design
+reached 1.60 ns by the layout estimate.
 
 Worst paths
 -----------
 
 The table lists the worst path into each unit by ideal clocks in the balanced
-netlist, and the slack of the unit's worst path in the speed build. Depth
+netlist, and the slack of the unit's worst path in the speed build, both from
+the earlier run. In this release's balanced run the worst ideal-clock paths are
+lookup -173.6 ps (the S4 loop), tracker -473.5 ps (the tracker records to the
+LLC follow-up arbiter), evict -251.4 ps and csr -337.8 ps, which the layout
+estimate meets. Depth
 counts the logic cells between the launching and the capturing register. A
 path into a unit can start in another.
 
