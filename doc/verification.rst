@@ -793,11 +793,11 @@ is counted from the cycle request in accepts a one-flit request to the cycle
 of its decision trace, which includes the ingress cycle.
 
 A request issues into S1 four cycles before its decision trace, and its
-tracker retires in the cycle in which response in accepts its last
-acknowledgement or its CompAck. Its occupancy is the difference. The
-throughput of a run counts the requests decided after the 500th decided
-request up to the 500th from last and divides them by the cycles between
-those two decisions, and the occupancy is the mean over the same requests.
+tracker retires two cycles after response in accepts its last acknowledgement
+or its CompAck. Its occupancy is the difference. The throughput of a run
+counts the requests in a window of whole 64-request groups from the 500th
+decided request and divides them by the cycles between the decisions at its
+ends, and the occupancy is the mean over the same requests.
 The target is ``min(1, 64 / occupancy)``, or half a request per cycle for a
 stream whose sets all fall in one bank, and the pass line is the target less
 one request over the window's cycles, the counting resolution. The cache
@@ -816,12 +816,12 @@ port cycles only
 throughput at occupancy 32.0                    0.9997          1.0000
 throughput at occupancy 60.0                    0.9997          1.0000
 throughput at occupancy 64.0                    0.9997          1.0000
-throughput at occupancy 96.0                    0.6665          0.6459
-throughput at occupancy 128.0                   0.4998          0.4880
-throughput at occupancy 192.0                   0.3332          0.3277
-stride of four sets, occupancy 32.0             0.9996          1.0000
-one-bank stream, occupancy 32.0                 0.4998          0.5000
-longest acknowledgement delay, any test         511 cycles      see test logs
+throughput at occupancy 96.0                    0.6664          0.6667
+throughput at occupancy 128.0                   0.4998          0.5000
+throughput at occupancy 192.0                   0.3332          0.3333
+stride of four sets, occupancy 34.0             0.9996          1.0000
+one-bank stream, occupancy 34.0                 0.4998          0.5000
+longest acknowledgement delay, any test         511 cycles      507 cycles
 =============================================== =============== ===============
 
 Formal proofs

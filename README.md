@@ -91,13 +91,13 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | throughput, occupancy 128 cycles | 64 / 128 = 0.5000 | 0.5000 | `make test-top_throughput` |
 | throughput, occupancy 192 cycles | 64 / 192 = 0.3333 | 0.3333 | `make test-top_throughput` |
 | one-bank stream | half rate | 0.5000 | `make test-top_throughput` |
-| storm, worst request completion | 4,000 cycles with acks within 200 | STORM_FIGURES | `make test-top_storm` |
+| storm, worst request completion | 4,000 cycles with acks within 200 | 551 cycles (one set), 615 cycles (one bank, retry queue full), PACE 8 | `make test-top_storm` |
 | compression, region size 8, 32,768 private blocks | no directory-induced invalidation | 0 | `make test-top_compress` |
 | compression, block-only mode, same trace | some | 16,384 | `make test-top_compress` |
-| longest acknowledgement delay in any test | 511 cycles (specification) | ACK_DELAY cycles | `make test` |
-| clock, ASAP7 slow corner | 360 MHz (2.78 ns) | SYNTH_SLACK | `make synth` |
-| size | | SYNTH_SIZE | `make synth` |
-| flip-flops of bzd_dirarray | at most 20,000 | SYNTH_ARRAY_FF | `make synth` |
+| longest acknowledgement delay in any test | 511 cycles (specification) | 507 cycles | `make test` |
+| clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, setup slack +3 ps by the layout estimate, hold +15.3 ps at the fast corner | `make synth` |
+| size | | 451,225 cells, 239,706 um2, 70,031 flip-flops, 64 + 2 macros | `make synth` |
+| flip-flops of bzd_dirarray | at most 20,000 | 10,576 | `make synth` |
 
 Throughput is measured over whole groups of 64 requests from the 500th decided
 request, with occupancy counted from issue into S1 to the tracker's retirement
