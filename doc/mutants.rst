@@ -97,9 +97,10 @@ taken from earlier runs instead of ``make test``. With two rows at once on a
 machine shared with other work, they took 931 s of row time and 521 s of
 wall-clock time. The longest row was ``m12`` (285 s), a survivor that runs
 both simulators, and a killed row took 11 to 97 s. On 8 cores with the machine
-free, ``make mutants-ci`` is therefore estimated at about 5 minutes, bounded
-by the longest row, which is within the 20 minutes that the CI budget leaves
-for the mutants.
+free, ``make mutants-ci`` was estimated at about 5 minutes. Its first run in
+CI, on 8 cores after ``make test`` and the proofs, took 766 s of wall-clock
+time, bounded by the survivor ``m12`` (685 s), which is within the 20 minutes
+that the CI budget leaves for the mutants.
 
 Second draw
 -----------
@@ -108,10 +109,13 @@ After the two ingress framers were merged into one module and the write
 buffer was rewritten, the lines of ``m01`` to ``m04`` and ``m08`` were gone,
 and those rows left the table. ``dv/mutants/draw --seed brazos-dir-mutants-2
 --fill 30`` then added ``m31`` to ``m35``. ``m32`` to ``m34`` were run before
-this landing, and ``m31`` and ``m35`` are first run by ``make mutants-ci`` in
-CI. ``m34`` survived ``lookup_unit`` and ``top_races``, because at region size
-8 with the harness's home id no region holds block 0 of its 16-block group,
-and ``top_races16`` kills it.
+this landing, and ``m31`` and ``m35`` in the first run of ``make mutants-ci``.
+``m34`` survived ``lookup_unit`` and ``top_races``, because at region size 8
+with the harness's home id no region holds block 0 of its 16-block group, and
+``top_races16`` kills it. ``m35`` survived ``top_random``, which compares the
+first error of the log only when exactly one error was logged, and
+``top_errors`` kills it. That run of every row took 2,460 s of row time and
+766 s of wall-clock time with 8 rows at once.
 
 The table
 ---------
@@ -323,11 +327,11 @@ m27    evict     datapath  drop-not      killed           lookup_unit
 m28    evict     control   const-flip    killed           lookup_unit
 m29    csr       datapath  and-to-or     killed           top_random
 m30    csr       control   and-to-or     killed           top_registers
-m31    ingress   control   invert-if     run in CI        top_random
+m31    ingress   control   invert-if     killed           top_random
 m32    dirarray  datapath  const-flip    killed           lookup_unit
 m33    lookup    control   invert-if     killed           lookup_unit
 m34    evict     datapath  off-by-one    killed           top_races16
-m35    csr       datapath  invert-if     run in CI        top_random
+m35    csr       datapath  invert-if     killed           top_errors
 =====  ========  ========  ============  ===============  =======================
 
 ``make mutants-ci`` itself was not run after ``make test`` on 8 cores, so its
