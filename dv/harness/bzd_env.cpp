@@ -54,12 +54,6 @@ BlockData read_block(const VlWide<16>& wide) {
   return data;
 }
 
-std::string hex_value(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
-
 uint64_t mix(uint64_t value) {
   value ^= value >> 33;
   value *= 0xff51afd7ed558ccdULL;
@@ -69,6 +63,13 @@ uint64_t mix(uint64_t value) {
 }
 
 }  // namespace
+
+// Hexadecimal text of a value, for messages
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
 
 // Mesh
 
@@ -616,17 +617,17 @@ bool Env::write_mode(const Mode& next) {
   bool expected = model.mode_write(cycle_, next, walk);
   if (expected) mode_write_cycle_ = cycle_;
   if (accepted != expected) {
-    fail(std::string("MODE write of ") + hex_value(value) + (accepted ? " accepted" : " refused with PSLVERR") +
+    fail(std::string("MODE write of ") + hex(value) + (accepted ? " accepted" : " refused with PSLVERR") +
          ", the specification " + (expected ? "accepts it" : "refuses it"));
     return false;
   }
   uint32_t mode = read_reg(BZD_MODE_OFFSET) & (BZD_MODE_RLOG_MASK | BZD_MODE_HASH_MASK | BZD_MODE_LAZY_MASK);
   uint32_t want = mode_value(model.pending_mode());
-  if (mode != want) fail("MODE reads " + hex_value(mode) + " after the write, expected " + hex_value(want));
+  if (mode != want) fail("MODE reads " + hex(mode) + " after the write, expected " + hex(want));
   if (!accepted) return false;
   uint32_t status = read_reg(BZD_STATUS_OFFSET);
   if (!(status & BZD_STATUS_DRAIN_MASK) || (status & BZD_STATUS_FLUSHED_MASK)) {
-    fail("STATUS reads " + hex_value(status) + " right after an accepted MODE write, expected the drain bit alone");
+    fail("STATUS reads " + hex(status) + " right after an accepted MODE write, expected the drain bit alone");
   }
   return failures_ == failures_before;
 }
@@ -639,7 +640,7 @@ bool Env::wait_flushed(uint64_t limit) {
         status = read_reg(BZD_STATUS_OFFSET);
         if (status & BZD_STATUS_FLUSHED_MASK) return true;
         if (!(status & BZD_STATUS_DRAIN_MASK)) {
-          fail("STATUS reads " + hex_value(status) + " during the mode sequence, the drain bit fell before flushed");
+          fail("STATUS reads " + hex(status) + " during the mode sequence, the drain bit fell before flushed");
           return true;
         }
         return false;
@@ -672,11 +673,11 @@ bool Env::commit_mode() {
   uint32_t mode = read_reg(BZD_MODE_OFFSET) & (BZD_MODE_RLOG_MASK | BZD_MODE_HASH_MASK | BZD_MODE_LAZY_MASK);
   uint32_t status = read_reg(BZD_STATUS_OFFSET);
   uint32_t want = mode_value(model.pending_mode());
-  if (mode != want) fail("MODE reads " + hex_value(mode) + " after the commit, expected " + hex_value(want));
+  if (mode != want) fail("MODE reads " + hex(mode) + " after the commit, expected " + hex(want));
   uint32_t sequence = BZD_STATUS_DRAIN_MASK | BZD_STATUS_FLUSHED_MASK;
-  if (applied && (status & sequence)) fail("STATUS reads " + hex_value(status) + " after a commit while flushed");
+  if (applied && (status & sequence)) fail("STATUS reads " + hex(status) + " after a commit while flushed");
   if (!applied && (status & BZD_STATUS_FLUSHED_MASK) != (before & BZD_STATUS_FLUSHED_MASK)) {
-    fail("an ignored commit changed STATUS from " + hex_value(before) + " to " + hex_value(status));
+    fail("an ignored commit changed STATUS from " + hex(before) + " to " + hex(status));
   }
   return applied;
 }

@@ -26,6 +26,8 @@ class Env;
 
 extern bool verbose;
 
+std::string hex(uint64_t value);
+
 // Knobs of one run
 struct Knobs {
   int home_id = 37;

@@ -12,12 +12,6 @@ namespace bzd {
 
 namespace {
 
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
-
 Mode make_mode(int rlog, bool hash, bool lazy) {
   Mode mode;
   mode.rlog = rlog;
@@ -29,23 +23,6 @@ Mode make_mode(int rlog, bool hash, bool lazy) {
 std::string mode_text(const Mode& mode) {
   return "region " + std::to_string(1 << mode.rlog) + (mode.hash ? " hashed" : " plain") +
          (mode.lazy ? " lazy" : " no lazy merge");
-}
-
-Knobs quiet_knobs() {
-  Knobs knobs;
-  knobs.mesh_jitter = 0;
-  knobs.mesh_hop = 0;
-  knobs.mesh_base = 4;
-  knobs.llc_latency_min = 6;
-  knobs.llc_latency_max = 6;
-  knobs.cache_lines = 1000;
-  knobs.cache_outstanding = 1000;
-  return knobs;
-}
-
-bool start(Env& env) {
-  env.reset();
-  return env.wait_ready();
 }
 
 bool finish(Env& env, const std::string& what) {
@@ -150,7 +127,7 @@ class Traffic {
 // Register reset values, refusals, ignored commits and one idle mode change
 
 bool mode_registers(uint64_t seed) {
-  Env env(quiet_knobs(), seed, "mode_registers");
+  Env env(race_knobs(), seed, "mode_registers");
   std::printf("-- mode register sequence\n");
   env.reset();
 
@@ -206,9 +183,9 @@ bool mode_registers(uint64_t seed) {
 // A reset while the drain runs and while flushed returns to the reset mode
 
 bool mode_reset(uint64_t seed) {
-  Env env(quiet_knobs(), seed, "mode_reset");
+  Env env(race_knobs(), seed, "mode_reset");
   std::printf("-- reset during the mode sequence\n");
-  if (!start(env)) return false;
+  if (!start_race(env)) return false;
   for (int when = 0; when < 2; ++when) {
     // Loads only before the reset in the drain, so that the caches lose no dirty data
     populate(env, 96, when == 1);
@@ -239,12 +216,12 @@ bool mode_reset(uint64_t seed) {
 // A flush whose last eviction is a full, dirty 16-block region still writing back (R13)
 
 bool mode_flush_paced(uint64_t seed) {
-  Knobs knobs = quiet_knobs();
+  Knobs knobs = race_knobs();
   knobs.llc_latency_min = 60;
   knobs.llc_latency_max = 90;
   Env env(knobs, seed, "mode_flush_paced");
   std::printf("-- flush ending with a paced region eviction\n");
-  if (!start(env)) return false;
+  if (!start_race(env)) return false;
   if (!env.change_mode(make_mode(4, false, true))) return false;
   const int pace = 40;
   env.write_reg(BZD_PACE_OFFSET, pace);
@@ -299,7 +276,7 @@ bool mode_traffic(uint64_t seed) {
   for (int core = 0; core < kCores; core += 9) knobs.extra_to_home[core] = 60;
   Env env(knobs, seed, "mode_traffic");
   std::printf("-- mode changes under random traffic\n");
-  if (!start(env)) return false;
+  if (!start_race(env)) return false;
 
   std::vector<Mode> modes = {make_mode(4, true, true), make_mode(1, false, false), make_mode(0, true, true),
                              make_mode(2, true, false), make_mode(3, false, true)};
@@ -423,9 +400,9 @@ void expect_irq(Env& env, const std::string& step, uint32_t status, bool line) {
 }
 
 bool error_log(uint64_t seed) {
-  Env env(quiet_knobs(), seed, "error_log");
+  Env env(race_knobs(), seed, "error_log");
   std::printf("-- error log, counters and interrupt\n");
-  if (!start(env)) return false;
+  if (!start_race(env)) return false;
 
   // Reset values of the log, the interrupt and every counter
   expect_log(env, "after reset", LogView{});

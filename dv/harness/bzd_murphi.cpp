@@ -75,12 +75,6 @@ void settle(Env& env) { env.drain(); }
 // Let a transaction complete without waiting for the acknowledgements that a case holds back
 void settle_for(Env& env, uint64_t cycles) { env.run(cycles); }
 
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
-
 // Keep the ways of all but keep entries of the set locked by requests whose CompAck is held back
 void lock_ways(Setup& setup, int keep) { lock_free_ways(setup.env, setup.set, kLockCores, 0x100, keep); }
 

@@ -17,12 +17,6 @@ namespace {
 
 constexpr int kLockHold = kLongestHold;
 
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
-
 }  // namespace
 
 void Covers::check(Env& env) const {

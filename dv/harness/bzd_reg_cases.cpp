@@ -12,23 +12,6 @@ namespace bzd {
 
 namespace {
 
-Knobs quiet_knobs() {
-  Knobs knobs;
-  knobs.mesh_jitter = 0;
-  knobs.mesh_hop = 0;
-  knobs.mesh_base = 4;
-  knobs.llc_latency_min = 6;
-  knobs.llc_latency_max = 6;
-  knobs.cache_lines = 1000;
-  knobs.cache_outstanding = 1000;
-  return knobs;
-}
-
-bool begin(Env& env) {
-  env.reset();
-  return env.wait_ready();
-}
-
 bool end(Env& env, const char* what) {
   env.drain();
   bool ok = !env.failed();
@@ -64,8 +47,8 @@ void send_bad_response(Env& env, int opcode, int src, Addr addr) {
 // Bad opcodes on response in, each the only error in the log when the log is checked
 
 bool response_in_rejects(uint64_t seed) {
-  Env env(quiet_knobs(), seed, "response_in_rejects");
-  if (!begin(env)) return false;
+  Env env(race_knobs(), seed, "response_in_rejects");
+  if (!start_race(env)) return false;
   Addr b = env.address(410, 0x33, 2);
   Addr other = env.address(411, 0x35, 1);
 
@@ -99,8 +82,8 @@ bool response_in_rejects(uint64_t seed) {
 // A flit without head after a complete message is read as the header of a malformed message
 
 bool response_in_framing(uint64_t seed) {
-  Env env(quiet_knobs(), seed, "response_in_framing");
-  if (!begin(env)) return false;
+  Env env(race_knobs(), seed, "response_in_framing");
+  if (!start_race(env)) return false;
   Addr b = env.address(430, 0x51, 3);
   Addr other = env.address(431, 0x52, 0);
   env.caches[3]->load(b);
@@ -154,8 +137,8 @@ bool response_in_framing(uint64_t seed) {
 // Register map: fixed values, unmapped offsets, writes that must not log, and a refused mode
 
 bool register_map(uint64_t seed) {
-  Env env(quiet_knobs(), seed, "register_map");
-  if (!begin(env)) return false;
+  Env env(race_knobs(), seed, "register_map");
+  if (!start_race(env)) return false;
 
   // Give every counter that plain traffic reaches a nonzero value
   for (int core = 0; core < 6; ++core) {

@@ -20,25 +20,6 @@ namespace bzd {
 
 namespace {
 
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
-
-// Fixed latencies, so that a reset can be placed inside a chosen message
-Knobs directed_knobs() {
-  Knobs knobs;
-  knobs.mesh_jitter = 0;
-  knobs.mesh_hop = 0;
-  knobs.mesh_base = 4;
-  knobs.llc_latency_min = 6;
-  knobs.llc_latency_max = 6;
-  knobs.cache_lines = 1000;
-  knobs.cache_outstanding = 1000;
-  return knobs;
-}
-
 // Random traffic with hostile messages and backpressure
 Knobs traffic_knobs() {
   Knobs knobs;
@@ -52,11 +33,6 @@ Knobs traffic_knobs() {
   for (int core = 0; core < kCores; core += 9) knobs.extra_to_home[core] = 60;
   for (int core = 4; core < kCores; core += 11) knobs.extra_from_home[core] = 40;
   return knobs;
-}
-
-bool start(Env& env) {
-  env.reset();
-  return env.wait_ready();
 }
 
 bool finish(Env& env, const std::string& what, uint64_t limit = 100000) {
@@ -262,7 +238,7 @@ bool reset_traffic(uint64_t seed) {
   Watch watch;
   watch.install(env);
   std::printf("reset_traffic: seed %llu, three resets in random traffic\n", static_cast<unsigned long long>(seed));
-  if (!start(env)) return false;
+  if (!start_race(env)) return false;
   Traffic traffic(env);
   const double rate = 0.008;
 
@@ -322,10 +298,10 @@ bool reset_traffic(uint64_t seed) {
 
 bool reset_mid_message(uint64_t seed, int opcode) {
   std::string name = std::string("reset inside ") + opcode_name(opcode);
-  Env env(directed_knobs(), seed, "reset_message");
+  Env env(race_knobs(), seed, "reset_message");
   Watch watch;
   watch.install(env);
-  if (!start(env)) return false;
+  if (!start_race(env)) return false;
   Channel channel = opcode == OP_PUTM ? Channel::Request : Channel::ResponseIn;
   int set = 300 + env.random(0, 400);
   Addr block = env.address(set, 0x120, 3);
@@ -398,7 +374,7 @@ bool reset_registers(uint64_t seed) {
   Env env(traffic_knobs(), seed, "reset_registers");
   Watch watch;
   watch.install(env);
-  if (!start(env)) return false;
+  if (!start_race(env)) return false;
   Traffic traffic(env);
 
   // Move every writable register away from its reset value and let traffic count and log
@@ -551,13 +527,13 @@ size_t flits_within(const std::vector<uint64_t>& cycles, uint64_t from, uint64_t
 }
 
 bool reset_credits(uint64_t seed) {
-  Knobs knobs = directed_knobs();
+  Knobs knobs = race_knobs();
   knobs.credit_late_rate = 1.0;
   knobs.credit_late_delay = 600;
   Env env(knobs, seed, "reset_credits");
   Watch watch;
   watch.install(env);
-  if (!start(env)) return false;
+  if (!start_race(env)) return false;
   const uint64_t window = 550;
 
   // Use up both credit counters, then reset while the slice waits for credits

@@ -23,12 +23,6 @@ using namespace bzd;
 
 namespace {
 
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
-
 // Fixed latencies and free ports for directed scenarios
 Knobs directed_knobs() {
   Knobs knobs;
