@@ -67,9 +67,7 @@ module bzd_ingress
   bzd_events_t events;
 
   // Buffer occupancy for the drain
-  logic [NUM_BUFS-1:0] bufs_taken;
-  logic [NUM_BUFS-1:0] bufs_freed;
-  logic [NUM_BUFS-1:0] bufs_busy_q;
+  logic [NUM_BUFS-1:0] bufs_busy;
 
   bzd_ingress_req u_req (
       .clk(clk),
@@ -152,7 +150,8 @@ module bzd_ingress
       .rd_id(buf_if.rd_id),
       .rd_data(buf_if.rd_data),
       .free_valid(buf_if.free_valid),
-      .free_id(buf_if.free_id)
+      .free_id(buf_if.free_id),
+      .busy(bufs_busy)
   );
 
   // Merge log records, alternating when both inputs wait
@@ -173,29 +172,9 @@ module bzd_ingress
     events.rejected = {1'b0, ev.log_valid};
   end
 
-  // Mirror the pools' busy bits, so the drain sees every block held for a request or an LLC Write
-  always_comb begin
-    bufs_taken = '0;
-    bufs_freed = '0;
-    if (req_buf_alloc) bufs_taken[req_buf_free_id] = 1'b1;
-    if (rsp_buf_alloc) bufs_taken[rsp_buf_free_id] = 1'b1;
-    if (req_buf_release) bufs_freed[req_buf_release_id] = 1'b1;
-    if (rsp_buf_release) bufs_freed[rsp_buf_release_id] = 1'b1;
-    if (rsp_buf_refuse) bufs_freed[rsp_buf_refuse_id] = 1'b1;
-    if (buf_if.free_valid) bufs_freed[buf_if.free_id] = 1'b1;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bufs_busy_q <= '0;
-    end else begin
-      bufs_busy_q <= (bufs_busy_q | bufs_taken) & ~bufs_freed;
-    end
-  end
-
   // Report what the drain and its checker need
-  assign drain.req_empty = !req.valid && bufs_busy_q[REQ_BUFS-1:0] == '0;
-  assign drain.bufs_empty = bufs_busy_q == '0;
+  assign drain.req_empty = !req.valid && bufs_busy[REQ_BUFS-1:0] == '0;
+  assign drain.bufs_empty = bufs_busy == '0;
   assign drain.req_head = req_in_valid && req_in_ready && req_in_head;
 
   assign ev.log_valid = req_log_valid || rsp_log_valid;

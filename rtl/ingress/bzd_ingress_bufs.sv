@@ -37,7 +37,10 @@ module bzd_ingress_bufs
     input logic [BUF_W-1:0] rd_id,
     output logic [BLOCK_BITS-1:0] rd_data,
     input logic free_valid,
-    input logic [BUF_W-1:0] free_id
+    input logic [BUF_W-1:0] free_id,
+
+    // Buffers in use, request buffers first
+    output logic [REQ_BUFS+RSP_BUFS-1:0] busy
 );
 
   localparam int unsigned NUM_BUFS = REQ_BUFS + RSP_BUFS;
@@ -90,6 +93,8 @@ module bzd_ingress_bufs
       busy_q <= (busy_q | taken) & ~freed;
     end
   end
+
+  assign busy = busy_q;
 
   // Store data flits
   assign req_write_index = REQ_INDEX_W'(req_write_id);
