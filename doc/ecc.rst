@@ -77,17 +77,19 @@ and the rotation lets the other corrected ways of its set be chosen in between.
 Injecting errors
 ----------------
 
-Both macro models in ``rtl/sim`` contain the function
-``inject_flip(address, bit_index)``, which inverts one stored bit. A
-SystemVerilog testbench calls it by hierarchical name. A C++ harness calls the
-DPI export after ``svSetScope`` on the macro instance.
+Both macro models in ``rtl/sim`` contain the functions
+``inject_flip(address, bit_index)``, which inverts one stored bit, and
+``peek_bit(address, bit_index)``, which returns one stored bit so that a
+testbench can find the way that holds an entry before it injects. A
+SystemVerilog testbench calls them by hierarchical name. A C++ harness calls
+the DPI exports after ``svSetScope`` on the macro instance.
 
-======================  ====================================
-Model                   DPI export
-======================  ====================================
-``fakeram7_256x256``    ``fakeram7_256x256_inject_flip``
-``fakeregfile_128x64``  ``fakeregfile_128x64_inject_flip``
-======================  ====================================
+======================  ==================================================================
+Model                   DPI exports
+======================  ==================================================================
+``fakeram7_256x256``    ``fakeram7_256x256_inject_flip``, ``fakeram7_256x256_peek_bit``
+``fakeregfile_128x64``  ``fakeregfile_128x64_inject_flip``, ``fakeregfile_128x64_peek_bit``
+======================  ==================================================================
 
 ``bzd_ram_sp`` places word ``a`` in macro row ``a / 256`` at macro address
 ``a % 256``, and bit ``b`` in macro column ``b / 256`` at macro bit

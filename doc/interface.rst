@@ -483,16 +483,45 @@ SECDED. A single-bit error in any word is corrected and the corrected entry is
 written back. When one key copy is uncorrectable, the other copy is used and the
 error counts as corrected.
 
-When the body is uncorrectable, the tracking of that entry is unknown. The way
-is invalidated and a recovery tracker locks the block, or the whole region for a
-region entry, at once. It sends its BackInvs only after every older tracker on a
-block of that region has retired, so no recovery BackInv can overtake a grant
-in flight. It then sends one BackInv to every core with the block, or every
-block of the region, in the mask. Each core writes back its dirty blocks of the
-mask and answers with one InvAck. The lock is released after the 128th InvAck.
+When the body of a valid entry is uncorrectable, the tracking of that entry is
+unknown, and the slice recovers it. The first lookup of the set that sees the
+error (a request, a Put or a flush step) invalidates the way and starts a
+recovery, and it changes nothing else. When several ways of the set read as
+uncorrectable, it takes the lowest of them, and later lookups of the set take
+the others one at a time. The request or Put of that lookup is not decided
+there. It waits in the retry queue and is decided by a later lookup, like a
+request that met a lock, and it waits for the end of the recovery only when
+its block is one that the recovery locks. A lookup that finds no free tracker
+for the recovery changes nothing, and its request waits until a tracker is
+free.
+
+A recovery takes one tracker and locks the entry's block, or every block of
+its region for a region entry, from its decision on. It does this whatever
+other trackers hold on those blocks, including a request tracker that is
+still using the way. It sends its BackInvs only after every tracker that was
+active at its decision and holds a block or region lock on one of those
+blocks has retired, so no recovery BackInv overtakes a grant, a snoop or an
+older recovery in flight. It then sends one BackInv to each of the 128 cores,
+in any order. Each carries the block address (for a region entry, the first
+block of the region), the tracker and generation, and a mask with the block's
+bit or every block of the region. Each core writes back every dirty block of
+the mask with WbData and then answers with one InvAck that echoes the address
+and the mask. The slice accepts a WbData of a recovery from a core that has
+not yet answered, after that core's BackInv has left, for any block of the
+mask, and writes it to the LLC. The lock is released after the 128th InvAck.
+Recovery BackInvs count in CNT_DIRINV.
+
+Other entries that track blocks of the recovered region (block entries and
+the region entries of other owners) are left as they are. After the recovery
+they can name cores that no longer hold the block. Tracking stays a superset
+of the caches, and no region bit is set for a block that a core other than
+its owner holds. The snoops that such an entry causes later are answered as
+for a block that the core has dropped (an InvAck, or a FwdAck without data, in
+which case the block is read from the LLC).
 
 An uncorrectable body in an invalid entry loses nothing and counts as
-corrected. ECC log records carry source 0xFF.
+corrected. ECC log records carry source 0xFF and address 0, because the array
+that logs them holds no home id to rebuild an address.
 
 Errors are counted by the lookups that see them. ``CNT_CORR`` counts lookups,
 not ways. A lookup adds one to ``CNT_CORR`` and writes one log record when at
@@ -523,8 +552,13 @@ rewrites at most four ways, and at most one for each lookup of the set issued
 before the last of those ways is rewritten.
 
 When both key copies are uncorrectable, the address of the entry is lost. The
-way is invalidated and the error is logged as uncontained (type 12), since no
-core can be told.
+first lookup of the set that sees it invalidates the way and changes nothing
+else, and its request waits in the retry queue as above. No message is sent,
+since no core can be told, so the blocks that the entry tracked stay in the
+caches untracked. The error is logged as uncontained (type 12), and you must
+treat it as a loss of coherence at an unknown address. When a set holds both
+kinds of error, the lowest uncorrectable way is taken first, whichever its
+kind.
 
 Registers
 ---------
@@ -605,6 +639,8 @@ for the addresses that it rebuilds from the directory.
    in EM, and one paced BackInv per present block of a region entry, with
    every WbData written to the LLC. A flush eviction never folds. The victim
    of a step is the lowest valid way of the set that no tracker has locked.
+   A step that sees an uncorrectable way recovers or invalidates it as any
+   lookup does (see Uncorrectable errors) before it evicts from that set.
    When every remaining way of a set is locked, or no tracker is free, the set
    is walked again later. Steps of the walk overlap in the pipeline, so a flush
    eviction can come from a set up to eight above the lowest set that still

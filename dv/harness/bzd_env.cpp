@@ -1032,7 +1032,7 @@ void Env::sample_raw(Vbzd_top& top) {
 // Decision trace from the bound monitor
 void bzd_trace_event(int parked, int retried, int opcode, int src, int txn, long long addr, int buf_id, int set,
                      int hit, int stale, int demotion, int evict, int fold, int victim_region, long long victim_addr,
-                     int victim_owner, int victim_mask) {
+                     int victim_owner, int victim_mask, int recover, int uncontained) {
   if (!bzd::g_env) return;
   bzd::Decision d;
   d.parked = parked;
@@ -1052,5 +1052,7 @@ void bzd_trace_event(int parked, int retried, int opcode, int src, int txn, long
   d.victim_addr = static_cast<bzd::Addr>(victim_addr);
   d.victim_owner = victim_owner;
   d.victim_mask = static_cast<uint16_t>(victim_mask);
+  d.recover = recover;
+  d.uncontained = uncontained;
   bzd::g_env->trace(d);
 }

@@ -25,7 +25,9 @@ module bzd_trace_mon
     input int victim_region,
     input longint victim_addr,
     input int victim_owner,
-    input int victim_mask
+    input int victim_mask,
+    input int recover,
+    input int uncontained
   );
 
   // Pass every S5 lookup to the harness
@@ -35,7 +37,8 @@ module bzd_trace_mon
                       int'(trace.req.txn), longint'(trace.req.addr), int'(trace.req.buf_id), int'(trace.set),
                       int'(trace.hit), int'(trace.stale), int'(trace.demotion), int'(trace.evict),
                       int'(trace.fold), int'(trace.victim_region), longint'(trace.victim_addr),
-                      int'(trace.victim_owner), int'(trace.victim_mask));
+                      int'(trace.victim_owner), int'(trace.victim_mask), int'(trace.recover),
+                      int'(trace.uncontained));
     end
   end
 

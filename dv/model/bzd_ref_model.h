@@ -218,6 +218,8 @@ struct Decision {
   Addr victim_addr = 0;
   int victim_owner = 0;
   uint16_t victim_mask = 0;
+  bool recover = false;
+  bool uncontained = false;
 
   std::string str() const;
 };

@@ -239,7 +239,7 @@ module bzd_evict
     vic.bl_snp.dir_inv = 1'b1;
   end
 
-  assign vic.bl_snp_valid = victim_block;
+  assign vic.bl_snp_valid = victim_block && !vic.bl_recover;
   assign vic.bl_addr = victim_region ? first_block : block_addr;
 
   // Region victims leave through the pacer

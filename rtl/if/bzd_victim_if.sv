@@ -28,6 +28,7 @@ interface bzd_victim_if;
   logic [TRK_W-1:0] bl_tid;
   logic [GEN_W-1:0] bl_gen;
   logic bl_commit;
+  logic bl_recover;
   bzd_trk_alloc_t bl_alloc;
   logic bl_snp_valid;
   bzd_msg_t bl_snp;
@@ -62,6 +63,7 @@ interface bzd_victim_if;
       input bl_tid,
       input bl_gen,
       input bl_commit,
+      input bl_recover,
       output bl_alloc,
       output bl_snp_valid,
       output bl_snp,
@@ -95,6 +97,7 @@ interface bzd_victim_if;
       output bl_tid,
       output bl_gen,
       output bl_commit,
+      output bl_recover,
       input bl_alloc,
       input bl_snp_valid,
       input bl_snp,

@@ -334,6 +334,7 @@ module bzd_lookup
 
   assign arr.wr_mask = wr_mask;
   assign vic.bl_set  = s5.key.set;
+  assign vic.bl_recover = 1'b0;
   // A flush step evicts with the first tracker slot
   assign vic.bl_tid = s5.key.flush ? alloc_tid[0] : alloc_tid[1];
   assign vic.bl_gen = s5.key.flush ? alloc_gen[0] : alloc_gen[1];

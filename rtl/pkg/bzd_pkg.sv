@@ -393,6 +393,8 @@ package bzd_pkg;
     logic [BADDR_W-1:0] victim_addr;
     logic [CORE_W-1:0] victim_owner;
     logic [GROUP_BLOCKS-1:0] victim_mask;
+    logic recover;
+    logic uncontained;
   } bzd_trace_t;
 
   // Register offsets

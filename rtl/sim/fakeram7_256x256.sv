@@ -22,6 +22,13 @@ module fakeram7_256x256 (
 
   export "DPI-C" fakeram7_256x256_inject_flip = function inject_flip;
 
+  // Read one stored bit, so that a testbench can locate an entry before it injects
+  function automatic int unsigned peek_bit(input int unsigned address, input int unsigned bit_index);
+    return int'(memory[address[7:0]][bit_index[7:0]]);
+  endfunction
+
+  export "DPI-C" fakeram7_256x256_peek_bit = function peek_bit;
+
   // Start from random contents, since the design must not rely on them
   initial begin
     for (int word = 0; word < WORDS; word++) begin

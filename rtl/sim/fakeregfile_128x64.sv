@@ -25,6 +25,13 @@ module fakeregfile_128x64 (
 
   export "DPI-C" fakeregfile_128x64_inject_flip = function inject_flip;
 
+  // Read one stored bit, so that a testbench can locate an entry before it injects
+  function automatic int unsigned peek_bit(input int unsigned address, input int unsigned bit_index);
+    return int'(memory[address[6:0]][bit_index[5:0]]);
+  endfunction
+
+  export "DPI-C" fakeregfile_128x64_peek_bit = function peek_bit;
+
   // Start from random contents, since the design must not rely on them
   initial begin
     for (int word = 0; word < WORDS; word++) begin
