@@ -57,7 +57,7 @@ split_build = top=$${build%%/*}; params=$${build\#*/}; params=$${params//\// }
 
 help:
 	@echo "Targets:"
-	@echo "  ci           lint, elab, test, formal-ci and mutants-ci, as CI runs them"
+	@echo "  ci           lint, elab, test, coverage, formal-ci and mutants-ci, as CI runs them"
 	@echo "  lint         Verilator -Wall and slang on the design, its checkers and the library"
 	@echo "  elab         synthesis lint of the design and the library"
 	@echo "  test         every unit and top-level test under the simulator and Verilator"
@@ -65,6 +65,7 @@ help:
 	@echo "  list-tests   the names of all tests"
 	@echo "  model        Murphi protocol models (outside CI)"
 	@echo "  formal       SymbiYosys proofs of the tracker unit and their planted faults"
+	@echo "  coverage     line and branch coverage of the design over a fixed list of runs"
 	@echo "  mutants      planted one-line faults against their tests (doc/mutants.rst)"
 	@echo "  mutants-check  every mutant applies to a copy and builds"
 	@echo "  mutants-ci   every row of the mutant table against the results of make test"
@@ -77,6 +78,7 @@ ci:
 	@status=0; \
 	$(MAKE) --no-print-directory -k lint elab || status=1; \
 	$(MAKE) --no-print-directory test || status=1; \
+	$(MAKE) --no-print-directory coverage || status=1; \
 	$(MAKE) --no-print-directory formal-ci || status=1; \
 	$(MAKE) --no-print-directory mutants-ci || status=1; \
 	exit $$status
@@ -127,6 +129,9 @@ elab-design: require-rtl-list
 TESTS :=
 include $(sort $(wildcard dv/*/tests.mk dv/unit/*/tests.mk))
 include dv/mutants/mutants.mk
+
+# Line and branch coverage, which needs the test list above
+include dv/coverage/coverage.mk
 
 TEST_DIR := $(BUILD)/test
 TEST_RESULTS := $(foreach test,$(TESTS),$(TEST_DIR)/$(test)/sim/results $(TEST_DIR)/$(test)/verilator/results)
