@@ -7,6 +7,9 @@ COVERAGE_FLAGS := --coverage-line
 
 # Build the harness like the tests do, but compile the cold code at -O0 through OPT_SLOW alone. The coverage
 # set-up is one function with a call for every point, and at -O1 it alone took over ten minutes to compile.
+# Unit testbenches build without optimization, since the coverage points make the optimizer slow
+COVERAGE_UNIT_FLAGS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+
 COVERAGE_HARNESS_FLAGS = $(subst OPT_FAST=-O0,OPT_FAST=-O1,$(subst -CFLAGS -O1 ,,$(TOP_HARNESS_FLAGS)))
 VERILATOR_COVERAGE ?= verilator_coverage
 
@@ -62,7 +65,7 @@ endef
 define coverage_unit_rule
 $(COVERAGE_DIR)/runs/$(1)/results: FORCE
 	@dv/scripts/run_test $(1) coverage $$(@D) "$(call coverage_seeds,$(1))" \
-	  "$$(VERILATOR) --binary --timing $$(VERILATOR_TEST_FLAGS) $$(COVERAGE_FLAGS) --top-module $$($(1)_TOP) \
+	  "$$(VERILATOR) --binary --timing $$(VERILATOR_TEST_FLAGS) $$(COVERAGE_FLAGS) $$(COVERAGE_UNIT_FLAGS) --top-module $$($(1)_TOP) \
 	  --Mdir $$(@D)/obj -o sim $$($(1)_FLAGS) $$($(1)_SOURCES)" \
 	  "mkdir -p $$(@D)/data{seed} && $$(@D)/obj/sim $$(VERILATOR_RUN_FLAGS) +verilator+seed+{seed} \
 	  +verilator+coverage+file+$$(@D)/data{seed}/coverage.dat $$($(1)_ARGS)"
