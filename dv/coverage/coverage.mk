@@ -5,21 +5,23 @@ COVERAGE_HARNESS_DIR := $(COVERAGE_DIR)/harness
 COVERAGE_HARNESS := $(COVERAGE_HARNESS_DIR)/obj/sim
 COVERAGE_FLAGS := --coverage-line
 
-# Build the harness like the tests do, but compile the cold code at -O0 through OPT_SLOW alone. The coverage
-# set-up is one function with a call for every point, and at -O1 it alone took over ten minutes to compile.
 # Unit testbenches build without optimization, since the coverage points make the optimizer slow
 COVERAGE_UNIT_FLAGS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 
+# Build the harness like the tests do, but compile the cold code at -O0 through OPT_SLOW alone. The coverage
+# set-up is one function with a call for every point, and at -O1 it alone took over ten minutes to compile.
 COVERAGE_HARNESS_FLAGS = $(subst OPT_FAST=-O0,OPT_FAST=-O1,$(subst -CFLAGS -O1 ,,$(TOP_HARNESS_FLAGS)))
+
 VERILATOR_COVERAGE ?= verilator_coverage
 
-# Runs that count, as test:seed. Top-level tests run a harness built once with coverage, and unit testbenches
-# are built with coverage one by one.
+# Runs that count, as test:seed. Top-level tests share one harness built with coverage, and a unit testbench
+# is built with coverage on its own. The tracker testbench reaches follow-up backpressure and recovery
+# acknowledgements that the top level does not.
 COVERAGE_RUNS ?= \
   top_random:1 top_random:2 top_quiet:1 top_directed:1 top_errors:1 top_registers:1 top_modes:1 \
   top_reset:1 top_races:1 top_races16:1 top_storm:1 top_folds:1 top_early_invack:1 top_murphi:1 \
   top_murphi_reset_mode:1 top_compress:1 top_suite_r1:1 top_suite_r16:1 top_suite_hash:1 top_suite_nolazy:1 \
-  lookup_unit:1 tracker_unit:1 tracker_fields:1
+  tracker_unit:1
 
 # Required line and branch coverage in percent
 COVERAGE_LINE_TARGET := 90

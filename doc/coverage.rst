@@ -1,0 +1,163 @@
+Coverage
+========
+
+Line and branch coverage is measured with Verilator on the shipped design,
+which is every file of ``rtl/bzd.f``. The macro models in ``rtl/sim`` and the
+bound checkers are compiled into the same runs but are not counted. The
+requirement is 90% of the lines and 90% of the branches, every exclusion with
+a reason, and the cover points of the test plan.
+
+``make coverage`` builds the top-level harness once more with
+``--coverage-line`` and builds each listed unit testbench with it too. It
+runs a fixed list of tests and seeds, merges the counts with
+``verilator_coverage`` and prints the figures per unit and in total, the
+uncovered lines and branches of each file, and the cover points that the logs
+of those runs report.
+
+Running it
+----------
+
+You run it from the repository root, and it is part of ``make ci``.
+
+==========================================  ===================================================
+Command                                     What it does
+==========================================  ===================================================
+``make coverage``                           builds, runs the list, merges and reports
+``make coverage COVERAGE_RUNS="..."``       the same over your own list of ``test:seed`` words
+``make coverage BUILD=DIR``                 puts everything under ``DIR/coverage``
+==========================================  ===================================================
+
+The list is the variable ``COVERAGE_RUNS`` in ``dv/coverage/coverage.mk``.
+You add a test by adding ``NAME:SEED`` to it. A top-level test (``top_random``
+or one of the groups that share its harness) runs on the coverage harness with
+the plusargs of its own ``tests.mk`` entry. A unit testbench is built with
+coverage from its own sources. A C++ harness other than the top level is
+refused, because it has no coverage writer.
+
+Each run leaves its log and results in ``build/coverage/runs/NAME/``, and its
+counts in ``data<SEED>/``. The merged counts are in
+``build/coverage/merged.dat``. For a listing of every source line with its
+count, run ``verilator_coverage --annotate DIR --annotate-all
+build/coverage/merged.dat``.
+
+The target fails when any of the following holds:
+
+* a listed run fails or has no result,
+* a passing run left no counts, or an empty data file,
+* the merge fails or its output cannot be parsed,
+* an exclusion no longer matches the line it names,
+* line or branch coverage of the whole design is below 90%,
+* a cover point that the test plan requires is not reported by any run, or
+  stays at zero over all of them.
+
+How it is counted
+-----------------
+
+Verilator counts only the code that a build elaborates, so a generate branch
+that no instance selects has no points and does not appear in the figures.
+Its line points cover the statements of ``always`` blocks and functions, and
+every arm of ``?:`` gives a point as well. Continuous assignments without
+``?:`` and declarations have no points.
+
+A line is counted once, however many instances of its module exist, and it
+is covered when any point on it was reached in any instance. A branch is one
+arm of an ``if`` (including the implicit ``else`` of an ``if`` without one),
+one item of a ``case``, or one side of a ``?:``. Branches of different
+instances are matched by file, line, kind and position on the line, so the
+parameter variants of a module share their branches.
+
+The top-level harness creates a new simulation context for every test
+environment, and a context loses its counts when it is destroyed. The
+coverage build therefore binds ``bzd_cov_writer`` into ``bzd_top``. Its final
+block calls a C++ function that writes the counts of its own context to a
+file named after the process and a sequence number. The writer fails the run
+when ``BZD_COVERAGE_DIR`` is not set, so that no counts are lost silently.
+
+Results
+-------
+
+The figures below were measured with the default list on seed 1 (seeds 1 and
+2 of ``top_random``), after the exclusions.
+
+========  ================  ======  ================  ========
+Unit      Lines             Line %  Branches          Branch %
+========  ================  ======  ================  ========
+lib       41 of 41          100.0   22 of 22          100.0
+dirarray  219 of 220        99.5    69 of 71          97.2
+lookup    492 of 492        100.0   185 of 185        100.0
+tracker   280 of 280        100.0   131 of 131        100.0
+ingress   159 of 159        100.0   73 of 75          97.3
+protocol  207 of 209        99.0    116 of 117        99.1
+evict     188 of 188        100.0   51 of 52          98.1
+csr       163 of 165        98.8    86 of 90          95.6
+total     1,749 of 1,754    99.7    733 of 743        98.7
+========  ================  ======  ================  ========
+
+The packages, the interfaces, ``bzd_tracker`` and ``bzd_top`` hold only
+declarations and wiring, so they have no points.
+
+Every cover point that the test plan requires was reached. Over the logs of
+these runs the smallest counts were 45 for "merge target locked" and 55 for
+"fold" and "fold of a block left in EM by Invs". "Fold 1 to 4 cycles before a
+lookup of the block" was reached 8 times, and "full 16-block region victim",
+which ``top_races16`` checks in its own directed cases, was not counted by
+the random traffic. The directed cases reported 111 cover points of their own
+and reached all of them.
+
+Exclusions
+----------
+
+Exclusions are kept in ``dv/coverage/exclusions.tsv``, one a line, with the
+file, the line range, the kind (``line``, ``branch`` or ``all``), the text of
+the first line as it reads now, and the reason. An exclusion whose first line
+no longer holds that text fails the target, so that it is reviewed when the
+code moves.
+
+=============================  ==============================================================
+Line                           Reason
+=============================  ==============================================================
+``bzd_csr_mode.sv``,           The default arm of the sequence state. Encodings 6 and 7 are
+``default`` of ``next_state``  unused, and the state is reset synchronously and loaded only
+                               with named states.
+``bzd_csr_errlog.sv``,         The default arm of the interrupt class of a logged type. No
+``default`` of ``class_of``    unit logs type 0, 14 or 15, and only valid records are
+                               classed.
+``bzd_evict.sv``,              The free-way arm of the victim choice. The lookup asks for a
+``else if (has_free)``         victim only when no way is invalid, so ``has_free`` is never
+                               set with ``ch_need``.
+=============================  ==============================================================
+
+What is not covered
+-------------------
+
+=====================================  ==============================================================
+Code                                   Why it is not reached
+=====================================  ==============================================================
+``bzd_dirarray.sv`` lines 220, 253     Corrected ECC errors. The top level has no error injection,
+and ``bzd_csr_errlog.sv`` lines 56-57  so no correction, scrub or uncorrectable error is logged.
+``bzd_csr_errlog.sv`` line 117         Saturation of ERR_COUNT, which takes 2^32 logged events.
+``bzd_proto_decide.sv`` lines 92-98    GetM on a block entry in S whose only sharer is the
+                                       requester. The cache models send Upgrade from S, so this
+                                       needs a phantom sharer that later stores.
+``bzd_csr.sv`` line 226 and            A PACE of 0 or 1. The tests use the reset value and larger
+``bzd_evict_pacer.sv`` line 56         intervals.
+``bzd_ingress_bufs.sv`` line 85        A FwdData or WbData that the trackers reject, whose block
+                                       buffer is then freed at once. The hostile messages of the
+                                       tests are acknowledgements without data.
+``bzd_ingress_framer.sv`` line 153     A malformed message whose tail marker comes before its last
+                                       flit. The tests send only messages whose tail is missing.
+=====================================  ==============================================================
+
+The lookup testbench (``lookup_unit``) is not in the list. It adds nothing
+that the top level misses, and its coverage build is the slowest of the unit
+testbenches.
+
+Cost
+----
+
+On a loaded 8-core machine with ``-j3`` and two build jobs, the whole target
+took about COST_TOTAL minutes. The harness build took about 6 minutes, the
+tracker testbench build about 2 minutes, and the runs about 11 minutes of CPU
+time, of which ``top_compress`` is the longest at about 2 minutes. The merge
+and report take about 10 seconds. In CI, where the runs share all 8 cores,
+the target adds about COST_CI minutes to ``make ci``.
