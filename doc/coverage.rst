@@ -145,7 +145,7 @@ and ``bzd_csr_errlog.sv`` lines 56-57  so no correction, scrub or uncorrectable 
                                        buffer is then freed at once. The hostile messages of the
                                        tests are acknowledgements without data.
 ``bzd_ingress_framer.sv`` line 153     A malformed message whose tail marker comes before its last
-                                       flit. The tests send only messages whose tail is missing.
+                                       flit. The tests send no such message.
 =====================================  ==============================================================
 
 The lookup testbench (``lookup_unit``) is not in the list. It adds nothing
