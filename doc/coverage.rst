@@ -76,8 +76,14 @@ when ``BZD_COVERAGE_DIR`` is not set, so that no counts are lost silently.
 Results
 -------
 
-The figures below were measured with the default list on seed 1 (seeds 1 and
-2 of ``top_random``), after the exclusions.
+The default list runs ``top_random`` on seeds 1 and 2, ``top_quiet``,
+``top_directed``, ``top_errors``, ``top_registers``, ``top_modes``,
+``top_reset``, ``top_races``, ``top_races16``, ``top_storm``, ``top_folds``
+and ``top_early_invack`` on seed 1, and the tracker testbench
+(``tracker_unit``) on seed 1. A longer list that added ``top_compress``,
+``top_murphi``, ``top_murphi_reset_mode`` and the four mode suites gave
+exactly the same figures, so those runs were left out to save time. The
+figures below were measured with the default list, after the exclusions.
 
 ========  ================  ======  ================  ========
 Unit      Lines             Line %  Branches          Branch %
@@ -96,13 +102,32 @@ total     1,749 of 1,754    99.7    733 of 743        98.7
 The packages, the interfaces, ``bzd_tracker`` and ``bzd_top`` hold only
 declarations and wiring, so they have no points.
 
-Every cover point that the test plan requires was reached. Over the logs of
-these runs the smallest counts were 45 for "merge target locked" and 55 for
-"fold" and "fold of a block left in EM by Invs". "Fold 1 to 4 cycles before a
-lookup of the block" was reached 8 times, and "full 16-block region victim",
-which ``top_races16`` checks in its own directed cases, was not counted by
-the random traffic. The directed cases reported 111 cover points of their own
-and reached all of them.
+The cover points of the test plan, summed over the logs of the same runs,
+are below. The first five come from the three random runs, and the race cover
+points also from the two storm loads of ``top_storm``. The directed cases
+reported 31 cover points of their own and reached all of them.
+
+================================================  =====  ====================
+Cover point                                       Count  Required
+================================================  =====  ====================
+demotion                                          918    yes
+fold                                              32     yes
+region eviction                                   4,725  yes
+CompAck first                                     179    yes
+stale Put                                         354    yes
+second sharer while its region is the victim      1,357  yes
+PutM crossing a BackInv                           117    yes
+PutM or PutE crossing a forward                   164    yes
+merge target locked                               26     yes
+fold 1 to 4 cycles before a lookup of the block   4      no
+fold of a block left in EM by Invs                32     yes
+demotion with the owner's Put in flight           128    yes
+Upgrade crossing an Inv                           81     yes
+two cores alternating stores in one region        674    yes
+every way of a set locked                         8,939  yes
+full 16-block region victim                       0      no, ``top_races16``
+                                                         checks it directly
+================================================  =====  ====================
 
 Exclusions
 ----------
@@ -148,16 +173,24 @@ and ``bzd_csr_errlog.sv`` lines 56-57  so no correction, scrub or uncorrectable 
                                        flit. The tests send no such message.
 =====================================  ==============================================================
 
-The lookup testbench (``lookup_unit``) is not in the list. It adds nothing
-that the top level misses, and its coverage build is the slowest of the unit
-testbenches.
+The lookup testbench (``lookup_unit``) is not in the list. Added to it, it
+reached one more branch (the scrub start of ``bzd_dirarray.sv`` line 220,
+after a corrected error) at a cost of about six minutes of CPU time.
 
 Cost
 ----
 
-On a loaded 8-core machine with ``-j3`` and two build jobs, the whole target
-took about COST_TOTAL minutes. The harness build took about 6 minutes, the
-tracker testbench build about 2 minutes, and the runs about 11 minutes of CPU
-time, of which ``top_compress`` is the longest at about 2 minutes. The merge
-and report take about 10 seconds. In CI, where the runs share all 8 cores,
-the target adds about COST_CI minutes to ``make ci``.
+The default list took 10.4 minutes of CPU time in all, most of it in the
+harness build. With ``-j3`` and ``JOBS=3``, on an 8-core machine where other
+builds kept the load average near 19, it took 11.5 minutes of wall-clock
+time: 9.2 minutes for the harness build, 2 minutes for the tracker testbench
+beside it, then 2 minutes for the runs, of which ``top_modes`` and
+``top_races`` were the longest at about a minute each. The merge and the
+report take about 10 seconds.
+
+The harness build is the critical path and takes ``COVERAGE_BUILD_JOBS``
+jobs, which is ``JOBS`` (every core) unless you set it. In CI the target runs
+after ``make test`` with the machine to itself, so it adds roughly the
+harness build time to ``make ci``. The test build of the same harness without
+coverage takes about three minutes on two jobs. The coverage build has not
+been timed on an idle machine.

@@ -16,12 +16,15 @@ VERILATOR_COVERAGE ?= verilator_coverage
 
 # Runs that count, as test:seed. Top-level tests share one harness built with coverage, and a unit testbench
 # is built with coverage on its own. The tracker testbench reaches follow-up backpressure and recovery
-# acknowledgements that the top level does not.
+# acknowledgements that the top level does not. top_compress, top_murphi and the mode suites added no line or
+# branch to this list when measured, so they are left out to save about eight minutes of CPU time.
 COVERAGE_RUNS ?= \
   top_random:1 top_random:2 top_quiet:1 top_directed:1 top_errors:1 top_registers:1 top_modes:1 \
-  top_reset:1 top_races:1 top_races16:1 top_storm:1 top_folds:1 top_early_invack:1 top_murphi:1 \
-  top_murphi_reset_mode:1 top_compress:1 top_suite_r1:1 top_suite_r16:1 top_suite_hash:1 top_suite_nolazy:1 \
+  top_reset:1 top_races:1 top_races16:1 top_storm:1 top_folds:1 top_early_invack:1 \
   tracker_unit:1
+
+# The harness build is the longest step and runs alone at first, so it takes every job
+COVERAGE_BUILD_JOBS ?= $(JOBS)
 
 # Required line and branch coverage in percent
 COVERAGE_LINE_TARGET := 90
@@ -48,7 +51,7 @@ $(COVERAGE_HARNESS): FORCE
 	@mkdir -p $(COVERAGE_HARNESS_DIR)
 	@start=$$SECONDS; \
 	if $(VERILATOR) --cc --exe --build $(abspath $(TOP_HARNESS_CPP) dv/coverage/bzd_cov_writer.cpp) \
-	    $(VERILATOR_TEST_FLAGS) $(COVERAGE_FLAGS) --top-module bzd_top --Mdir $(COVERAGE_HARNESS_DIR)/obj -o sim \
+	    $(VERILATOR_TEST_FLAGS) -j $(COVERAGE_BUILD_JOBS) $(COVERAGE_FLAGS) --top-module bzd_top --Mdir $(COVERAGE_HARNESS_DIR)/obj -o sim \
 	    $(COVERAGE_HARNESS_FLAGS) $(TOP_HARNESS_SOURCES) dv/coverage/bzd_cov_writer.sv \
 	    > $(COVERAGE_HARNESS_DIR)/build.log 2>&1; then \
 	  echo "BUILT coverage harness in $$((SECONDS - start))s"; \
