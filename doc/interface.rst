@@ -259,8 +259,10 @@ Notes on the table:
   ReadSend S and the sharer set is unchanged, and an Upgrade from a recorded
   sharer gets GrantM whether or not the core still holds the block).
 * A GetS or GetM from the recorded owner cannot occur in legal traffic, since a
-  core's requests for one block arrive in order. It is answered with a
-  ReadSend of E or M and logged as stale (type 9).
+  core's requests for one block arrive in order, except after a recovery (see
+  Uncorrectable errors), which can take a block from its owner without
+  clearing the owner's other entries. It is answered with a ReadSend of E or M
+  and logged as stale (type 9).
 * Puts finish in the pipeline and use no tracker. Every GetS, GetM and Upgrade
   uses one request tracker from its decision until it retires.
 
@@ -338,6 +340,10 @@ The slice relies on the following behaviour of each private cache.
 * BackInv: for every block of the mask that the core holds dirty (M, or dirty
   in the writeback buffer), send one WbData with that block's address, then
   invalidate every block of the mask, then send one InvAck.
+* A block in the writeback buffer that has answered a FwdGetS, FwdGetM, Inv or
+  BackInv is clean from then on, and its data is not supplied again.
+* A PutAck reaches its core no later than 511 cycles after the lookup that
+  decided its Put. The slice relies on this only for recovery.
 * FwdGetS: if the core holds the block in E or M, or dirty in its writeback
   buffer, it sends Data with grant S to ``requester`` (echoing txn, tracker and
   gen), and if the block is dirty it also sends FwdData to the home. The block
@@ -410,6 +416,9 @@ follows.
   finish and then finds state I (for example a GetS arriving while its region
   is the chosen victim is answered with ReadSend E after the region's last
   InvAck).
+* A request or Put for a block that a recovery locks waits for the
+  recovery to finish. It is then decided against the entries that the
+  recovery left, which no longer include the recovered entry.
 * A Put that crosses a forward or an Inv for its block waits behind that
   transaction, then is decided against the new record (usually stale).
 * A PutM or PutE that crosses a BackInv: the cache answers the BackInv from its
@@ -501,7 +510,11 @@ other trackers hold on those blocks, including a request tracker that is
 still using the way. It sends its BackInvs only after every tracker that was
 active at its decision and holds a block or region lock on one of those
 blocks has retired, so no recovery BackInv overtakes a grant, a snoop or an
-older recovery in flight. It then sends one BackInv to each of the 128 cores,
+older recovery in flight, and no sooner than 512 cycles after its decision.
+The delay lets every PutAck decided before the recovery reach its core first
+(see Obligations of a cache), so a core that answers a recovery BackInv from
+its writeback buffer does so only for a Put that the slice has not decided,
+and that copy is the newest. It then sends one BackInv to each of the 128 cores,
 in any order. Each carries the block address (for a region entry, the first
 block of the region), the tracker and generation, and a mask with the block's
 bit or every block of the region. Each core writes back every dirty block of
@@ -523,7 +536,7 @@ An uncorrectable body in an invalid entry loses nothing and counts as
 corrected. ECC log records carry source 0xFF and address 0, because the array
 that logs them holds no home id to rebuild an address.
 
-Errors are counted by the lookups that see them. ``CNT_CORR`` counts lookups,
+Errors are counted by the lookups that see them, flush steps included. ``CNT_CORR`` counts lookups,
 not ways. A lookup adds one to ``CNT_CORR`` and writes one log record when at
 least one way of its set reads with a correctable error, and adds one to
 ``CNT_UNCORR`` when at least one way reads as uncorrectable. A lookup sees the
