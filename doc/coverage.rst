@@ -50,6 +50,9 @@ The target fails when any of the following holds:
 * a cover point that the test plan requires is not reported by any run, or
   stays at zero over all of them.
 
+The 90% applies to the whole design. The figures of each unit are printed to
+show where tests are missing, and are not judged on their own.
+
 How it is counted
 -----------------
 
