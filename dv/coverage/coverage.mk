@@ -23,7 +23,7 @@ COVERAGE_RUNS ?= \
   top_reset:1 top_races:1 top_races16:1 top_storm:1 top_folds:1 top_early_invack:1 \
   tracker_unit:1
 
-# The harness build is the longest step and runs alone at first, so it takes every job
+# The harness build is the critical path of the target, so it takes every job
 COVERAGE_BUILD_JOBS ?= $(JOBS)
 
 # Required line and branch coverage in percent
