@@ -23,9 +23,10 @@ COVERAGE_RUNS ?= \
   top_reset:1 top_races:1 top_races16:1 top_storm:1 top_folds:1 top_early_invack:1 \
   tracker_unit:1
 
-# The harness build is the critical path of the target, so it takes every job. Verilator keeps the first -j it
-# is given, so this one goes ahead of the test flags.
+# The harness build is the critical path of the target, so it takes every job. The test flags lose their own -j,
+# because Verilator does not reliably take the last of two.
 COVERAGE_BUILD_JOBS ?= $(JOBS)
+coverage_harness_test_flags = $(filter-out -j $(BUILD_JOBS),$(VERILATOR_TEST_FLAGS)) -j $(COVERAGE_BUILD_JOBS)
 
 # Required line and branch coverage in percent
 COVERAGE_LINE_TARGET := 90
@@ -52,7 +53,7 @@ $(COVERAGE_HARNESS): FORCE
 	@mkdir -p $(COVERAGE_HARNESS_DIR)
 	@start=$$SECONDS; \
 	if $(VERILATOR) --cc --exe --build $(abspath $(TOP_HARNESS_CPP) dv/coverage/bzd_cov_writer.cpp) \
-	    -j $(COVERAGE_BUILD_JOBS) $(VERILATOR_TEST_FLAGS) $(COVERAGE_FLAGS) --top-module bzd_top --Mdir $(COVERAGE_HARNESS_DIR)/obj -o sim \
+	    $(coverage_harness_test_flags) $(COVERAGE_FLAGS) --top-module bzd_top --Mdir $(COVERAGE_HARNESS_DIR)/obj -o sim \
 	    $(COVERAGE_HARNESS_FLAGS) $(TOP_HARNESS_SOURCES) dv/coverage/bzd_cov_writer.sv \
 	    > $(COVERAGE_HARNESS_DIR)/build.log 2>&1; then \
 	  echo "BUILT coverage harness in $$((SECONDS - start))s"; \
