@@ -183,17 +183,17 @@ after a corrected error) at a cost of about six minutes of CPU time.
 Cost
 ----
 
-The default list took 10.4 minutes of CPU time in all, most of it in the
-harness build. With ``-j3`` and ``JOBS=3``, on an 8-core machine where other
-builds kept the load average near 19, it took 11.5 minutes of wall-clock
-time: 9.2 minutes for the harness build, 2 minutes for the tracker testbench
-beside it, then 2 minutes for the runs, of which ``top_modes`` and
-``top_races`` were the longest at about a minute each. The merge and the
-report take about 10 seconds.
+The default list takes about 10 minutes of CPU time in all, most of it in the
+harness build. With ``make -j3`` on an 8-core machine where other builds kept
+the load average near 17, the target took 7.2 minutes of wall-clock time: 6
+minutes for the harness build with the tracker testbench built beside it,
+then about a minute for the runs, of which ``top_races``, ``top_modes`` and
+``top_directed`` are the longest at about half a minute each. The merge and
+the report take about 10 seconds.
 
-The harness build is the critical path and takes ``COVERAGE_BUILD_JOBS``
-jobs, which is ``JOBS`` (every core) unless you set it. In CI the target runs
-after ``make test`` with the machine to itself, so it adds roughly the
-harness build time to ``make ci``. The test build of the same harness without
-coverage takes about three minutes on two jobs. The coverage build has not
-been timed on an idle machine.
+Under a parallel make, Verilator builds through the job slots of the calling
+make, so in CI, where ``make ci`` runs with one job per core and the target
+follows ``make test``, the harness build can use every core. Without ``-j``
+it takes ``COVERAGE_BUILD_JOBS`` jobs, which is ``JOBS`` unless you set it.
+The build is the critical path, so the target adds roughly its time to
+``make ci``. It has not been timed on an idle machine.
