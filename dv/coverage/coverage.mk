@@ -23,8 +23,8 @@ COVERAGE_RUNS ?= \
   top_reset:1 top_races:1 top_races16:1 top_storm:1 top_folds:1 top_early_invack:1 \
   tracker_unit:1
 
-# The harness build is the critical path of the target, so it takes every job. The test flags lose their own -j,
-# because Verilator does not reliably take the last of two.
+# The harness build is the critical path of the target, so it takes every job, and the test flags lose their own
+# -j so that this one counts. Under a parallel make, Verilator builds through the caller's job slots instead.
 COVERAGE_BUILD_JOBS ?= $(JOBS)
 coverage_harness_test_flags = $(filter-out -j $(BUILD_JOBS),$(VERILATOR_TEST_FLAGS)) -j $(COVERAGE_BUILD_JOBS)
 
