@@ -48,6 +48,7 @@ module bzd_lookup
   // S4 results
   bzd_entry_t [NUM_WAYS-1:0] view;
   logic [NUM_WAYS-1:0] ue;
+  logic [NUM_WAYS-1:0] ue_key;
   logic [NUM_WAYS-1:0] corr;
   logic [PLRU_W-1:0] plru;
   logic [NUM_WAYS-1:0] reg_own;
@@ -217,6 +218,7 @@ module bzd_lookup
       .commit_plru(arr.plru_wr_bits),
       .view(view),
       .ue(ue),
+      .ue_key(ue_key),
       .corr(corr),
       .plru(plru),
       .blk_hit(blk_hit),
@@ -238,6 +240,7 @@ module bzd_lookup
       .s4(s4),
       .view(view),
       .ue(ue),
+      .ue_key(ue_key),
       .corr(corr),
       .plru(plru),
       .hit_way(hit_way),
@@ -276,6 +279,7 @@ module bzd_lookup
       .s5(s5),
       .view(view),
       .ue(ue),
+      .ue_key(ue_key),
       .corr(corr),
       .plru(plru),
       .free_count(srch.free_count),
@@ -307,6 +311,7 @@ module bzd_lookup
       .plru_wr_bits(arr.plru_wr_bits),
       .victim_entry(vic.bl_victim),
       .victim_commit(vic.bl_commit),
+      .victim_recover(vic.bl_recover),
       .alloc_valid(alloc_valid),
       .alloc_data(alloc_data),
       .park_valid(srch.park_valid),
@@ -334,10 +339,9 @@ module bzd_lookup
 
   assign arr.wr_mask = wr_mask;
   assign vic.bl_set  = s5.key.set;
-  assign vic.bl_recover = 1'b0;
-  // A flush step evicts with the first tracker slot
-  assign vic.bl_tid = s5.key.flush ? alloc_tid[0] : alloc_tid[1];
-  assign vic.bl_gen = s5.key.flush ? alloc_gen[0] : alloc_gen[1];
+  // A flush step and a recovery allocate in the first tracker slot
+  assign vic.bl_tid = (s5.key.flush || s5.recover) ? alloc_tid[0] : alloc_tid[1];
+  assign vic.bl_gen = (s5.key.flush || s5.recover) ? alloc_gen[0] : alloc_gen[1];
 
   // Nothing in S2 to S5, for the drain. Issue is left out to keep the hold logic off the
   // LLC Flush request, and nothing issues once request in and the retry queue are empty.

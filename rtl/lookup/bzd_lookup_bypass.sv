@@ -18,6 +18,7 @@ module bzd_lookup_bypass
     input logic [PLRU_W-1:0] commit_plru,
     output bzd_entry_t [NUM_WAYS-1:0] view,
     output logic [NUM_WAYS-1:0] ue,
+    output logic [NUM_WAYS-1:0] ue_key,
     output logic [NUM_WAYS-1:0] corr,
     output logic [PLRU_W-1:0] plru,
     output logic [NUM_WAYS-1:0] blk_hit,
@@ -75,6 +76,7 @@ module bzd_lookup_bypass
         owner[way] = s5.new_owner;
       end
       ue[way]   = s4.ue[way] && !written[way];
+      ue_key[way] = s4.ue_key[way] && !written[way];
       corr[way] = s4.corr[way] && !written[way];
       if (ue[way]) cmp[way] = '0;
     end

@@ -50,10 +50,13 @@ module bzd_lookup_chk
     input logic drop_valid,
     input logic wr_valid,
     input logic [SET_W-1:0] wr_set,
+    input logic [RLOG_W-1:0] rlog,
     input logic plru_wr_valid,
     input bzd_events_t events,
     input logic log_valid,
-    input logic [BADDR_W-1:0] victim_addr
+    input logic [BADDR_W-1:0] victim_addr,
+    input logic victim_commit,
+    input logic victim_recover
 );
 
   localparam int unsigned IN_FLIGHT = PIPE_STAGES - 1;
@@ -183,7 +186,7 @@ module bzd_lookup_chk
       events.lookup == 2'(trace.valid && !trace.parked && !flush_step));
   a_trace_evict :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (flush_step ? alloc_valid[0] : alloc_valid[1]) == trace.evict);
+      (flush_step ? alloc_valid[0] : alloc_valid[1]) == (trace.evict || (flush_step && trace.recover)));
   a_trace_fold :
   assert property (@(posedge clk) disable iff (!rst_n)
       trace.fold |-> !trace.evict && trace.valid && !trace.parked);
@@ -192,7 +195,7 @@ module bzd_lookup_chk
       log_valid == trace.stale && events.stale == 2'(trace.stale));
   a_trace_victim :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (trace.evict || trace.fold) |-> trace.victim_addr == victim_addr);
+      (trace.evict || trace.fold || trace.recover) |-> trace.victim_addr == victim_addr);
   a_trace_events :
   assert property (@(posedge clk) disable iff (!rst_n)
       events.region_hit == 2'(trace.valid && !trace.parked && trace.hit == HIT_REGION)
@@ -201,17 +204,17 @@ module bzd_lookup_chk
       && events.uncorrectable == '0);
   a_trace_no_victim :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(trace.evict || trace.fold) |-> !trace.victim_region && trace.victim_addr == '0
+      !(trace.evict || trace.fold || trace.recover) |-> !trace.victim_region && trace.victim_addr == '0
       && trace.victim_owner == '0 && trace.victim_mask == '0);
   a_trace_region_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trace.victim_mask != '0 |-> trace.victim_region && trace.evict);
+      trace.victim_mask != '0 |-> (trace.victim_region && trace.evict) || trace.recover);
   a_trace_set :
   assert property (@(posedge clk) disable iff (!rst_n)
       (trace.valid && wr_valid) |-> trace.set == wr_set);
   a_parked_silent :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!trace.valid || trace.parked) |-> alloc_valid == '0 && snp_valid == '0 && !rsp_valid
+      (!trace.valid || trace.parked) |-> alloc_valid == {1'b0, trace.recover} && snp_valid == '0 && !rsp_valid
       && !llc_valid && !drop_valid && !done_valid && !plru_wr_valid);
   a_retry_release :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -226,12 +229,12 @@ module bzd_lookup_chk
       int'(alloc_valid[0]) + int'(alloc_valid[1]) <= int'(free_count));
   a_alloc_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid[0] && !flush_step |-> alloc_request.kind == TRK_REQ && !alloc_request.region_lock
+      alloc_valid[0] && !flush_step && !trace.recover |-> alloc_request.kind == TRK_REQ && !alloc_request.region_lock
       && alloc_request.addr == trace.req.addr && alloc_request.requester == trace.req.src
       && alloc_request.txn == trace.req.txn && alloc_request.set == trace.set);
   a_alloc_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid[0] && !flush_step |-> int'(alloc_request.count) == $countones(
+      alloc_valid[0] && !flush_step && !trace.recover |-> int'(alloc_request.count) == $countones(
       alloc_request.pending_cores
   ));
 
@@ -242,7 +245,34 @@ module bzd_lookup_chk
       && !drop_valid && !plru_wr_valid && !snp_valid[0]);
   a_flush_evict_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flush_step && alloc_valid[0] |-> alloc_request.kind inside {TRK_EVICT_BLOCK, TRK_EVICT_REGION});
+      flush_step && alloc_valid[0] && !trace.recover
+      |-> alloc_request.kind inside {TRK_EVICT_BLOCK, TRK_EVICT_REGION});
+
+  // A lookup that meets an uncorrectable way invalidates it, allocates only the recovery
+  // tracker for a lost body, and decides and sends nothing else
+  a_recover_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (trace.recover || trace.uncontained) |-> trace.valid && trace.parked == !flush_step
+      && !trace.evict && !trace.fold && !trace.stale && !trace.demotion && wr_valid
+      && snp_valid == '0 && !rsp_valid && !llc_valid && !drop_valid && !done_valid
+      && !plru_wr_valid && events.lookup == '0);
+  a_recover_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trace.recover |-> alloc_valid == 2'b01 && victim_commit && victim_recover
+      && !trace.uncontained && trace.victim_owner == '0 && trace.victim_mask != '0);
+  a_recover_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      victim_recover == trace.recover && (!victim_commit || trace.recover || trace.evict));
+  a_uncontained_silent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trace.uncontained |-> alloc_valid == '0 && !trace.victim_region && trace.victim_addr == '0
+      && trace.victim_mask == '0);
+  a_recover_block_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trace.recover && !trace.victim_region |-> trace.victim_mask == GROUP_BLOCKS'(1) << trace.victim_addr[3:0]);
+  a_recover_region_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trace.recover && trace.victim_region |-> trace.victim_mask == bzd_region_mask(trace.victim_addr, rlog));
 
   // Egress pushes never exceed the free counts sampled at issue
   int snp_pushes;
@@ -346,5 +376,8 @@ bind bzd_lookup bzd_lookup_chk u_bzd_lookup_chk (
     .plru_wr_valid(arr.plru_wr_valid),
     .events(ev.ev),
     .log_valid(ev.log_valid),
-    .victim_addr(vic.bl_addr)
+    .victim_addr(vic.bl_addr),
+    .victim_commit(vic.bl_commit),
+    .victim_recover(vic.bl_recover),
+    .rlog(ctl.rlog)
 );

@@ -25,6 +25,7 @@ module bzd_lookup_commit
     output logic [PLRU_W-1:0] plru_wr_bits,
     output bzd_entry_t victim_entry,
     output logic victim_commit,
+    output logic victim_recover,
     output logic [ALLOC_SLOTS-1:0] alloc_valid,
     output bzd_trk_alloc_t [ALLOC_SLOTS-1:0] alloc_data,
     output logic park_valid,
@@ -54,8 +55,10 @@ module bzd_lookup_commit
   logic [NUM_WAYS-1:0] sel_mod;
   logic [NUM_WAYS-1:0] sel_ext;
   logic [NUM_WAYS-1:0] sel_fold;
+  logic [NUM_WAYS-1:0] sel_clear;
   logic alloc_req;
   logic alloc_evict;
+  logic alloc_recover;
   logic flush_step;
   logic [PENDING_W-1:0] pending_count;
   logic [NUM_CORES-1:0] requester_bit;
@@ -64,12 +67,14 @@ module bzd_lookup_commit
   logic [BADDR_W-1:0] block_addr;
   logic [3:0] offset_mask;
   logic [BADDR_W-1:0] victim_addr;
+  logic [GROUP_BLOCKS-1:0] recover_mask;
 
   // Ways this decision writes
   assign sel_new  = s5.decided ? s5.new_way : '0;
   assign sel_mod  = s5.decided ? s5.mod_way : '0;
   assign sel_ext  = s5.decided ? s5.ext_way : '0;
   assign sel_fold = s5.decided ? s5.fold_target : '0;
+  assign sel_clear = s5.valid ? s5.clear_way : '0;
 
   // Compose the write record, corrected ways included
   always_comb begin
@@ -82,10 +87,11 @@ module bzd_lookup_commit
       if (sel_ext[way]) wr_entry[way] = s5.ext_entry;
       if (sel_mod[way]) wr_entry[way] = s5.mod_entry;
       if (sel_new[way]) wr_entry[way] = s5.new_entry;
+      if (sel_clear[way]) wr_entry[way] = '0;
     end
   end
 
-  assign wr_mask = s5.valid ? (sel_new | sel_mod | sel_ext | sel_fold | s5.corr) : '0;
+  assign wr_mask = s5.valid ? (sel_new | sel_mod | sel_ext | sel_fold | sel_clear | s5.corr) : '0;
   assign wr_valid = wr_mask != '0;
   assign wr_set = s5.key.set;
 
@@ -108,7 +114,13 @@ module bzd_lookup_commit
   assign offset_mask = 4'((5'd1 << rlog) - 5'd1);
   assign victim_addr = victim_region ? {block_addr[BADDR_W-1:4], block_addr[3:0] & ~offset_mask}
                                      : block_addr;
-  assign victim_commit = s5.decided && s5.evict && victim_region;
+  assign recover_mask = victim_region ? bzd_region_mask(victim_addr, rlog)
+                                      : lkp_block_bit(victim_addr[3:0]);
+
+  // Region victims and recoveries go to the pacer
+  assign alloc_recover = s5.valid && s5.recover;
+  assign victim_commit = (s5.decided && s5.evict && victim_region) || alloc_recover;
+  assign victim_recover = alloc_recover;
 
   // Tracker allocations, request then eviction
   assign alloc_req = s5.decided && s5.dec.need_tracker;
@@ -139,9 +151,9 @@ module bzd_lookup_commit
     alloc_data[0].count = pending_count;
     alloc_data[1] = evict_alloc;
 
-    // A flush step has no request, so its eviction takes the first slot
-    if (flush_step) begin
-      alloc_valid = {1'b0, alloc_evict};
+    // A flush step and a recovery have no request tracker, so theirs takes the first slot
+    if (flush_step || alloc_recover) begin
+      alloc_valid = {1'b0, alloc_evict || alloc_recover};
       alloc_data[0] = evict_alloc;
       alloc_data[1] = '0;
     end
@@ -241,12 +253,19 @@ module bzd_lookup_commit
     trace.demotion = s5.decided && s5.dec.demotion;
     trace.evict = s5.decided && s5.evict;
     trace.fold = s5.decided && s5.fold;
+    trace.recover = alloc_recover;
+    trace.uncontained = s5.valid && s5.uncontained;
     if (trace.evict || trace.fold) begin
       trace.victim_region = victim_region;
       trace.victim_addr = victim_addr;
       trace.victim_owner = victim_owned ? lkp_owner(victim_entry) : '0;
       trace.victim_mask = victim_region ? (bzd_presence(victim_entry.body) << victim_addr[3:0]) :
           '0;
+    end
+    if (trace.recover) begin
+      trace.victim_region = victim_region;
+      trace.victim_addr = victim_addr;
+      trace.victim_mask = recover_mask;
     end
   end
 
@@ -260,7 +279,7 @@ module bzd_lookup_commit
   always_comb begin
     bcast = '0;
     bcast.alloc_req = alloc_req;
-    bcast.alloc_evict = alloc_evict;
+    bcast.alloc_evict = alloc_evict || alloc_recover;
     bcast.park = s5.park;
     bcast.park_cond = s5.park_cond;
     bcast.set = s5.key.set;
@@ -269,8 +288,8 @@ module bzd_lookup_commit
     bcast.victim_region = victim_region;
     bcast.req_tid = alloc_tid[0];
     bcast.req_gen = alloc_gen[0];
-    bcast.evict_tid = flush_step ? alloc_tid[0] : alloc_tid[1];
-    bcast.evict_gen = flush_step ? alloc_gen[0] : alloc_gen[1];
+    bcast.evict_tid = (flush_step || alloc_recover) ? alloc_tid[0] : alloc_tid[1];
+    bcast.evict_gen = (flush_step || alloc_recover) ? alloc_gen[0] : alloc_gen[1];
   end
 
 endmodule

@@ -13,7 +13,8 @@ module bzd_lookup_commit_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic wr_valid,
     input logic [SET_W-1:0] wr_set,
-    input logic [NUM_WAYS-1:0] wr_mask
+    input logic [NUM_WAYS-1:0] wr_mask,
+    input bzd_entry_t [NUM_WAYS-1:0] wr_entry
 );
 
   logic [NUM_WAYS-1:0] changed;
@@ -23,7 +24,8 @@ module bzd_lookup_commit_chk
   logic [NUM_WAYS-1:0] prev_mask[2];
   logic [NUM_WAYS-1:0] newer;
 
-  assign changed = s5.decided ? (s5.new_way | s5.mod_way | s5.ext_way | s5.fold_target) : '0;
+  assign changed = (s5.decided ? (s5.new_way | s5.mod_way | s5.ext_way | s5.fold_target) : '0)
+      | (s5.valid ? s5.clear_way : '0);
   assign scrub_only = wr_valid ? (wr_mask & ~changed) : '0;
 
   // Keep the records of the two decisions ahead
@@ -68,6 +70,17 @@ module bzd_lookup_commit_chk
       wr_mask
   ) <= WB_LANES);
 
+  // A lookup that meets an uncorrectable way writes that way invalid and changes nothing else
+  a_clear_one_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s5.valid |-> $onehot0(s5.clear_way) && (s5.clear_way != '0) == (s5.recover || s5.uncontained));
+  a_clear_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s5.valid && s5.clear_way != '0 |-> !s5.decided && changed == s5.clear_way
+      && wr_entry[lkp_encode_way(s5.clear_way)] == '0);
+
+  c_recover_with_scrub :
+  cover property (@(posedge clk) disable iff (!rst_n) s5.valid && s5.recover && scrub_only != '0);
   c_scrub_behind_same_set :
   cover property (@(posedge clk) disable iff (!rst_n) scrub_only != '0 && newer != '0);
   c_corrected_way_changed :
@@ -81,5 +94,6 @@ bind bzd_lookup bzd_lookup_commit_chk u_bzd_lookup_commit_chk (
     .s5      (s5),
     .wr_valid(arr.wr_valid),
     .wr_set  (arr.wr_set),
-    .wr_mask (wr_mask)
+    .wr_mask (wr_mask),
+    .wr_entry(wr_entry)
 );

@@ -14,6 +14,7 @@ module bzd_lookup_decide
     /* verilator lint_on UNUSEDSIGNAL */
     input bzd_entry_t [NUM_WAYS-1:0] view,
     input logic [NUM_WAYS-1:0] ue,
+    input logic [NUM_WAYS-1:0] ue_key,
     input logic [NUM_WAYS-1:0] corr,
     input logic [PLRU_W-1:0] plru,
     input logic [NUM_WAYS-1:0] hit_way,
@@ -54,6 +55,7 @@ module bzd_lookup_decide
   logic hit_alloc_evict;
   logic hit_park;
   logic hit_fold;
+  logic hit_recover;
   logic [NUM_WAYS-1:0] ahead_locks;
   logic conflict;
   bzd_wait_t conflict_cond;
@@ -65,6 +67,7 @@ module bzd_lookup_decide
   logic [NUM_WAYS-1:0] first_invalid;
   logic [NUM_WAYS-1:0] locked;
   logic [NUM_WAYS-1:0] touched;
+  logic [NUM_WAYS-1:0] cleared;
   logic [NUM_WAYS-1:0] replaced;
   logic [NUM_WAYS-1:0] fold_ok;
   logic use_victim;
@@ -78,6 +81,15 @@ module bzd_lookup_decide
   logic second_need;
   logic second_spare;
   logic short;
+  logic [NUM_WAYS-1:0] ue_first;
+  logic lost_key;
+  logic recovering;
+  logic recover_need;
+  logic recover_spare;
+  logic recover_short;
+  logic recovers;
+  logic invalidates;
+  logic in_recovery;
   logic park;
   bzd_wait_t park_cond;
   logic [NUM_CORES-1:0] requester_bit;
@@ -110,13 +122,18 @@ module bzd_lookup_decide
   assign hit_park = s5.park && s4.ahead_same_region && !s4.key.retried;
   assign hit_fold = ahead_decided && s5.fold && |(s5.victim_way & pre_blk_hit);
 
+  // The recovery lock covers the lost entry's block or region, which S3 matched on the key
+  assign hit_recover = s5.valid && s5.recover && s4.ahead_same_set
+      && |(s5.clear_way & s4.covers);
+
   always_comb begin
     ahead_locks = '0;
     if (ahead_decided && s5.dec.need_tracker) ahead_locks = ahead_locks | s5.lock_ways;
     if (ahead_decided && s5.evict) ahead_locks = ahead_locks | s5.victim_way;
   end
 
-  assign conflict = s4.conflict.hit || hit_alloc_req || hit_alloc_evict || hit_park || hit_fold;
+  assign conflict = s4.conflict.hit || hit_alloc_req || hit_alloc_evict || hit_recover || hit_park
+      || hit_fold;
 
   always_comb begin
     conflict_cond = '0;
@@ -131,6 +148,10 @@ module bzd_lookup_decide
       conflict_cond.kind = WAIT_TRACKER;
       conflict_cond.tid  = alloc_tid[1];
       conflict_cond.gen  = alloc_gen[1];
+    end else if (hit_recover) begin
+      conflict_cond.kind = WAIT_TRACKER;
+      conflict_cond.tid  = alloc_tid[0];
+      conflict_cond.gen  = alloc_gen[0];
     end else if (hit_park) begin
       conflict_cond = s5.park_cond;
     end else begin
@@ -160,7 +181,9 @@ module bzd_lookup_decide
   // Fold targets that the decision in S5 replaced with a new entry or emptied. A target that it
   // extended, folded into or cleared a bit of keeps its owner and region, so it still takes the
   // fold. S3 already judged the candidates on the entries of the decision before that one.
-  assign replaced = ahead_decided ? (s5.new_way | (s5.mod_entry.key.valid ? '0 : s5.mod_way)) : '0;
+  assign cleared = (s5.valid && s4.ahead_same_set) ? s5.clear_way : '0;
+  assign replaced = (ahead_decided ? (s5.new_way | (s5.mod_entry.key.valid ? '0 : s5.mod_way)) : '0)
+      | cleared;
 
   always_comb begin
     for (int way = 0; way < NUM_WAYS; way++) begin
@@ -212,13 +235,34 @@ module bzd_lookup_decide
   assign second_need = evicts && s4.key.credits < CREDIT_W'(2);
   assign second_spare = lkp_credit_spare(free_count, reserved, head_pair);
   assign short = second_need && !second_spare;
-  assign park = s4.valid && (conflict || no_way || short);
+
+  // Recover the lowest uncorrectable way and decide nothing else. A lost body needs a tracker,
+  // handed over from the lookup's credits or claimed like an eviction's second tracker.
+  assign ue_first = ue & (~ue + 1'b1);
+  assign lost_key = (ue_first & ue_key) != '0;
+  assign recovering = s4.valid && ue != '0;
+  assign recover_need = recovering && !lost_key;
+  assign recover_spare = s4.key.credits != '0 || second_spare;
+  assign recover_short = recover_need && !recover_spare;
+  assign recovers = recover_need && recover_spare;
+  assign invalidates = recovering && !recover_short;
+  assign in_recovery = recovers && (ue_first & s4.covers) != '0;
+
+  assign park = s4.valid && (conflict || no_way || short || recovering);
 
   always_comb begin
     park_cond = '0;
     park_cond.set = s4.key.set;
     if (conflict) begin
       park_cond = conflict_cond;
+    end else if (recover_short) begin
+      park_cond.kind = WAIT_FREE;
+    end else if (in_recovery) begin
+      park_cond.kind = WAIT_TRACKER;
+      park_cond.tid  = alloc_tid[0];
+      park_cond.gen  = alloc_gen[0];
+    end else if (recovering) begin
+      park_cond.kind = WAIT_NONE;
     end else if (no_way) begin
       park_cond.kind = WAIT_SET;
     end else begin
@@ -312,7 +356,8 @@ module bzd_lookup_decide
     s5_next.park = park;
     s5_next.park_cond = park_cond;
     s5_next.key = s4.key;
-    s5_next.key.credits = s4.key.credits + CREDIT_W'(second_need && !park);
+    s5_next.key.credits = s4.key.credits
+        + CREDIT_W'((second_need && !park) || (recovers && s4.key.credits == '0));
     s5_next.dec = dec;
     s5_next.hit = cls.hit;
     s5_next.hit_way = hit_way;
@@ -331,6 +376,10 @@ module bzd_lookup_decide
     s5_next.victim_way = found_victim ? victim_bit : '0;
     s5_next.evict = evicts;
     s5_next.fold = found_victim && ch_fold;
+    s5_next.recover = recovers;
+    s5_next.uncontained = invalidates && lost_key;
+    s5_next.clear_way = invalidates ? ue_first : '0;
+    if (recovers) s5_next.victim_way = ue_first;
     s5_next.corr = corr;
     s5_next.lock_ways = new_way | ext_way | (keeps_block ? hit_way : '0);
     s5_next.view = view;
@@ -343,9 +392,11 @@ module bzd_lookup_decide
   always_ff @(posedge clk) begin
     s5 <= s4.key.flush ? flush_s5 : s5_next;
     if (!rst_n) begin
-      s5.valid   <= 1'b0;
-      s5.decided <= 1'b0;
-      s5.park    <= 1'b0;
+      s5.valid       <= 1'b0;
+      s5.decided     <= 1'b0;
+      s5.park        <= 1'b0;
+      s5.recover     <= 1'b0;
+      s5.uncontained <= 1'b0;
     end
   end
 

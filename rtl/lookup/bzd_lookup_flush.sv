@@ -13,6 +13,7 @@ module bzd_lookup_flush
     /* verilator lint_on UNUSEDSIGNAL */
     input bzd_entry_t [NUM_WAYS-1:0] view,
     input logic [NUM_WAYS-1:0] ue,
+    input logic [NUM_WAYS-1:0] ue_key,
     input logic [NUM_WAYS-1:0] corr,
     input logic [PLRU_W-1:0] plru,
     input logic [TRK_CNT_W-1:0] free_count,
@@ -30,6 +31,11 @@ module bzd_lookup_flush
   logic [NUM_WAYS-1:0] candidates;
   logic [NUM_WAYS-1:0] victim_way;
   logic short;
+  logic [NUM_WAYS-1:0] ue_first;
+  logic lost_key;
+  logic recovering;
+  logic recovers;
+  logic invalidates;
   logic evicts;
   logic [1:0] result;
 
@@ -42,7 +48,7 @@ module bzd_lookup_flush
     if (ahead_decided && s5.evict) ahead_locks = ahead_locks | s5.victim_way;
   end
 
-  // An uncorrectable way is left in place, since its tracking cannot be read
+  // Uncorrectable ways are recovered before anything is evicted
   always_comb begin
     for (int way = 0; way < NUM_WAYS; way++) begin
       valid_ways[way] = view[way].key.valid && !ue[way];
@@ -56,11 +62,18 @@ module bzd_lookup_flush
   // Claim one tracker by the rule of an eviction's second tracker, so that the credits of the
   // lookups in flight stay covered
   assign short = !lkp_credit_spare(free_count, reserved, head_pair);
-  assign evicts = s4.valid && candidates != '0 && !short;
+  assign evicts = s4.valid && ue == '0 && candidates != '0 && !short;
+
+  // Recover or invalidate the lowest uncorrectable way, then walk the set again
+  assign ue_first = ue & (~ue + 1'b1);
+  assign lost_key = (ue_first & ue_key) != '0;
+  assign recovering = s4.valid && ue != '0;
+  assign recovers = recovering && !lost_key && !short;
+  assign invalidates = recovering && (lost_key || !short);
 
   always_comb begin
     if (evicts) result = FLUSH_EVICTED;
-    else if (valid_ways == '0) result = FLUSH_EMPTY;
+    else if (valid_ways == '0 && ue == '0) result = FLUSH_EMPTY;
     else result = FLUSH_RETRY;
   end
 
@@ -70,10 +83,13 @@ module bzd_lookup_flush
     flush_s5.valid = s4.valid;
     flush_s5.decided = evicts;
     flush_s5.key = s4.key;
-    flush_s5.key.credits = CREDIT_W'(evicts);
+    flush_s5.key.credits = CREDIT_W'(evicts || recovers);
     flush_s5.new_way = evicts ? victim_way : '0;
-    flush_s5.victim_way = evicts ? victim_way : '0;
+    flush_s5.victim_way = evicts ? victim_way : (recovers ? ue_first : '0);
     flush_s5.evict = evicts;
+    flush_s5.recover = recovers;
+    flush_s5.uncontained = invalidates && lost_key;
+    flush_s5.clear_way = invalidates ? ue_first : '0;
     flush_s5.corr = corr;
     flush_s5.view = view;
     flush_s5.plru = plru;

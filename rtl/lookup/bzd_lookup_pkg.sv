@@ -58,6 +58,8 @@ package bzd_lookup_pkg;
     logic [NUM_WAYS-1:0][CORE_W-1:0] owner;
     bzd_lkp_cmp_t [NUM_WAYS-1:0] cmp;
     logic [NUM_WAYS-1:0] ue;
+    logic [NUM_WAYS-1:0] ue_key;
+    logic [NUM_WAYS-1:0] covers;
     logic [NUM_WAYS-1:0] corr;
     logic [PLRU_W-1:0] plru;
     logic [NUM_WAYS-1:0] fold_ok;
@@ -92,6 +94,9 @@ package bzd_lookup_pkg;
     logic [NUM_WAYS-1:0] victim_way;
     logic evict;
     logic fold;
+    logic recover;
+    logic uncontained;
+    logic [NUM_WAYS-1:0] clear_way;
     logic [NUM_WAYS-1:0] corr;
     logic [NUM_WAYS-1:0] lock_ways;
     bzd_entry_t [NUM_WAYS-1:0] view;
@@ -169,6 +174,14 @@ package bzd_lookup_pkg;
     cmp.reg_bit = cmp.reg_match && presence[rbi];
     cmp.reg_own = cmp.reg_match && bzd_owner(entry.body) == requester;
     return cmp;
+  endfunction
+
+  // Block or region of an entry that holds the block, read from the key alone so that it
+  // also names an entry whose body is lost
+  function automatic logic lkp_covers(input bzd_key_t key, input logic [TAG_W-1:0] tag,
+                                      input logic [RLOG_W-1:0] rlog);
+    if (key.fmt == FMT_REGION) return key.valid && ((key.tag ^ tag) & lkp_upper_mask(rlog)) == '0;
+    return key.valid && key.tag == tag;
   endfunction
 
   // Compare against the broadcast of the decision in S5. Parks hold back only new

@@ -51,6 +51,8 @@ module bzd_lookup_s3
   logic [NUM_WAYS-1:0][CORE_W-1:0] owner;
   bzd_lkp_cmp_t [NUM_WAYS-1:0] cmp;
   logic [NUM_WAYS-1:0] ue;
+  logic [NUM_WAYS-1:0] ue_key;
+  logic [NUM_WAYS-1:0] covers;
   logic [NUM_WAYS-1:0] corr;
   logic s2_plru_seen;
   logic [PLRU_W-1:0] s2_plru;
@@ -111,14 +113,23 @@ module bzd_lookup_s3
         entry[way] = commit_wr_entry[way];
         cmp[way] = lkp_compare(commit_wr_entry[way], s3_key.tag, s3_key.rbi, s3_key.req.src, rlog);
         ue[way] = 1'b0;
+        ue_key[way] = 1'b0;
         corr[way] = 1'b0;
       end else begin
         entry[way] = array_entry[way];
         ue[way] = array_ecc[way] == ECC_UE_BODY || array_ecc[way] == ECC_UE_KEY;
+        ue_key[way] = array_ecc[way] == ECC_UE_KEY;
         corr[way] = array_ecc[way] == ECC_CORR;
         cmp[way] = ue[way] ? '0 : array_cmp[way];
       end
       owner[way] = lkp_owner(entry[way]);
+    end
+  end
+
+  // Entries whose key names this block, for the recovery of a lost body
+  always_comb begin
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      covers[way] = lkp_covers(array_entry[way].key, s3_key.tag, rlog);
     end
   end
 
@@ -155,6 +166,8 @@ module bzd_lookup_s3
     s4_next.owner = owner;
     s4_next.cmp = cmp;
     s4_next.ue = ue;
+    s4_next.ue_key = ue_key;
+    s4_next.covers = covers;
     s4_next.corr = corr;
     s4_next.plru = plru;
     s4_next.fold_ok = fold_ok;
