@@ -68,17 +68,23 @@ search like any lookup, and it passes S2 and S3 unchanged. At S4
 register takes its record instead of the normal one. The step ignores the
 search result, the captured matches and the decision table.
 
-The step takes the lowest way of the bypassed view that is valid, carries no
-uncorrectable error and is neither locked by the search nor locked or evicted
-by the decision in S5. It needs one tracker, which it claims at S4 by the rule
-of an eviction's second tracker (``lkp_credit_spare``, see Tracker credits)
-and carries as a credit to S5. It reports retry when no credit is spare. An
-evicted way is written as all zeros through the new-way slot, so the younger
+The step takes the lowest way of the bypassed view that is valid and is
+neither locked by the search nor locked or evicted by the decision in S5. It
+needs one tracker, which it claims at S4 by the rule of an eviction's second
+tracker (``lkp_credit_spare``, see Tracker credits) and carries as a credit to
+S5. It reports retry when no credit is spare. An evicted way is written as all zeros through the new-way slot, so the younger
 steps of the same set see it as invalid through the normal bypass, and the
 eviction tracker is allocated in slot 0. The step writes no pseudo-LRU state
 and sends no message of its own. The eviction's Inv or BackInv goes out as
 for any victim, and a region victim goes to the pacer. The decision counts no
 lookup.
+
+When the bypassed view holds an uncorrectable way, the step evicts nothing.
+It recovers or invalidates the lowest such way exactly as a request does (see
+Uncorrectable ways) and reports retry, so that the walk visits the set again.
+It also reports retry when it finds no spare credit for the recovery tracker,
+and then leaves the way in place. The recovery tracker takes slot 0, as the
+eviction tracker of a step does.
 
 The outcome (evicted, empty or retry) is registered and reported to the walk
 in ``bzd_evict`` one cycle after S4. ``ctl.pipe_empty`` is high when no lookup
@@ -120,10 +126,10 @@ otherwise, so the credit is left over even if S1 takes its most in the same
 cycle. The check leaves ``retiring`` out to keep the tracker unit out of the S4
 loop. A lookup that finds no spare credit parks with ``WAIT_FREE`` and returns
 its credit. When the entry is retried it issues with two credits, so it cannot
-be short again at S4. Any other tracker that a lookup claims at S4 must use the
-same rule (``lkp_credit_spare``): a flush step of the mode sequence, and a
-recovery tracker once recovery is built. A lookup that finds no credit for a
-recovery tracker must park without writing.
+be short again at S4. Every other tracker that a lookup claims at S4 uses the
+same rule (``lkp_credit_spare``): the tracker of a flush step, and the recovery
+tracker of a Put or flush step. A request that holds a credit hands it to the
+recovery tracker instead.
 
 The credit rule cannot deadlock. Every active tracker finishes on messages of
 response in, on follow-ups to the LLC port or response out and on the BackInv
@@ -179,6 +185,10 @@ eviction tracker (slot 1)          same block, or that tracker and generation
                                    same region
                                    for a region
                                    victim
+recovery tracker (slot 0)          same block, or that tracker and generation
+                                   same region
+                                   for a region
+                                   entry
 park                               same region    the same condition
 fold (S4 only)                     same block     ``WAIT_NONE``
 ================================== ============== ==============================
@@ -190,8 +200,12 @@ already reports older retry entries.
 
 At S4 a request lookup parks on the first of: a block lock, a region lock or an older
 retry entry from the search, a captured match, a match with the decision in S5,
-no way for a new entry (``WAIT_SET``), and no spare credit for an eviction
-tracker (``WAIT_FREE``).
+no spare credit for a recovery tracker (``WAIT_FREE``), the lookup's own
+recovery (see Uncorrectable ways), no way for a new entry (``WAIT_SET``), and no
+spare credit for an eviction tracker (``WAIT_FREE``).
+
+A recovery in S5 is matched at S4 on ``covers`` instead of the compare
+results, because S3 clears the compare results of an uncorrectable way.
 
 Way choice
 ----------
@@ -226,7 +240,8 @@ the corrected way that the array chose, unless a bypassed decision writes it,
 so that a corrected word is written back even when the lookup parks. A
 write-back carries the entry of the S4 view, which for a way changed by this
 decision is its new entry. A new region entry is written with the region block index of
-its tag cleared, and an invalidated entry is written as all zeros. The tracker
+its tag cleared, and an invalidated entry is written as all zeros. A way
+that a lookup recovers or invalidates is also written as all zeros. The tracker
 count of pending snoops is computed here from the registered targets, which
 keeps the population count out of S4.
 
@@ -253,34 +268,78 @@ lookups in flight from the issue handshakes alone and asserts the following:
   S5 it never parks, counts no lookup, sends nothing of its own and allocates
   only an eviction tracker, in slot 0,
 * the messages and write records pushed at S5 never exceed the free counts
-  sampled at issue, less the pushes of the older lookups.
+  sampled at issue, less the pushes of the older lookups,
+* a lookup that meets an uncorrectable way parks (a flush step does not),
+  decides and sends nothing, and allocates only the recovery tracker, in slot 0,
+  with ``vic.bl_commit`` and ``vic.bl_recover`` set, and a key error allocates
+  nothing.
 
 ``bzd_lookup_commit_chk.sv`` is also bound to ``bzd_lookup``. It asserts that a
 write record never writes back a corrected way that a record of the two cycles
 before wrote for the same set, that a decision changes at most three ways and
-writes back at most one, and that a record fits the four lanes of the write
-buffer.
+writes back at most one, that a record fits the four lanes of the write
+buffer, and that a recovery or invalidation writes exactly its one way, as all
+zeros, beside at most one write-back.
+
+Uncorrectable ways
+------------------
+
+S3 marks a way as uncorrectable when the array reports ``ECC_UE_BODY`` or
+``ECC_UE_KEY`` for it and the record of the decision in S5 does not rewrite
+it. S3 clears the compare results of such a way, so it never matches, and S4
+treats it as locked, so it is never a victim or a fold target. S3 also matches
+the lookup's block against the key of every way alone (``covers``), which still
+names the block or region of an entry whose body is lost.
+
+A lookup whose bypassed view at S4 holds an uncorrectable way takes the lowest
+such way, whichever its kind, and changes nothing else. It sends no message of
+the decision table, counts no lookup and writes no pseudo-LRU state. Its write
+record holds that way, written as all zeros, and at most the usual corrected
+write-back, so it needs two of the four lanes.
+
+* A lost body (``ECC_UE_BODY``) is recovered. The lookup allocates the recovery
+  tracker in slot 0 and drives the entry as read on ``vic.bl_victim``, with the
+  tracker's id and generation, ``vic.bl_recover`` and ``vic.bl_commit``.
+  ``bzd_evict`` builds the tracker (``TRK_RECOVER``) from the entry and passes
+  it to the pacer, which sends the BackInvs to every core.
+* A lost key (``ECC_UE_KEY``) is only invalidated. Nothing is allocated and no
+  message is sent, because the address is unknown.
+
+A request or Put is parked. It waits on the recovery tracker when ``covers``
+shows its block inside the lost entry's block or region. Otherwise it waits on
+its own conflict if it has one, and on nothing (``WAIT_NONE``) if it has none,
+so it re-issues at once and is decided on the repaired set. A flush step is
+not parked (see Flush steps).
+
+The recovery tracker is one tracker claimed at S4. A request hands over the
+credit that it took at S1. A Put claims one by ``lkp_credit_spare``. When none
+is spare, the lookup leaves the way in place and parks with ``WAIT_FREE``, so
+it returns with two credits.
+
+Younger lookups see the invalidated way as invalid and clean through the normal
+bypass, so the lookups one and two cycles behind do not recover it again, and
+the next uncorrectable way of the set is taken by the next lookup. The recovery
+tracker is broadcast from S5 like an eviction tracker, with the lost entry's
+tag, so that younger lookups on its block or region park on it. It does not
+lock the way (its way mask is zero), so a younger miss can take the way at once.
+
+The decision trace shows a recovery and an invalidation as follows.
+
+====================================== =========================== ===========================
+Field                                  Recovery                    Invalidation of a lost key
+====================================== =========================== ===========================
+``recover``                            1                           0
+``uncontained``                        0                           1
+``parked``                             1, or 0 for a flush step    1, or 0 for a flush step
+``victim_region``                      format of the entry         0
+``victim_addr``                        address of the tracker      0
+                                       (first block of a region)
+``victim_mask``                        mask of the BackInvs        0
+``victim_owner``, ``evict``, ``fold``  0                           0
+====================================== =========================== ===========================
 
 Limits
 ------
-
-An uncorrectable error on a way makes that way locked and never a match.
-Recovery (invalidation of the way and the recovery BackInv) is not built, so a
-block that such a way tracks is seen as untracked and a request for it can
-create a second entry. No record writes an uncorrectable way today, so a
-record holds at most the three changed ways and one write-back, and the
-commit checker asserts that it fits four lanes.
-
-Recovery must keep that bound. A lookup that finds an uncorrectable way must
-make no other change: it invalidates that one way (the lowest, if there are
-several), allocates the recovery tracker and parks its request, which is
-retried after the recovery. Its record then holds the invalidated way and at
-most one write-back. A lookup that finds no credit for the recovery tracker
-parks without writing, as the credit rules require.
-
-A flush step leaves a way with an uncorrectable error in place, because
-recovery is not built. Such a way keeps its contents across the mode change
-and never matches.
 
 The pipeline assumes that the retry-queue search of a retried lookup reports
 every older entry for the block or region, including entries that are in the

@@ -11,7 +11,18 @@ package bzd_lookup_board_pkg;
     bit [RQ_W-1:0] rq_id;
     int serial;
     int credits;
+    bit flush;
+    bit [SET_W-1:0] set;
   } issue_t;
+
+  // Recovery tracker still owing BackInvs, one to every core
+  typedef struct {
+    int tid;
+    bit [GEN_W-1:0] gen;
+    bit [BADDR_W-1:0] addr;
+    bit [GROUP_BLOCKS-1:0] mask;
+    bit [NUM_CORES-1:0] pending;
+  } recovery_t;
 
   typedef struct {
     int tid;
@@ -32,6 +43,11 @@ package bzd_lookup_board_pkg;
     bit evict;
     bit fold;
     bit [BADDR_W-1:0] victim;
+    bit recover;
+    bit uncontained;
+    int lost_way;
+    int recover_tid;
+    bit [GEN_W-1:0] recover_gen;
   } decision_t;
 
   // Every signal the checks read in one cycle
@@ -88,6 +104,11 @@ package bzd_lookup_board_pkg;
     bit array_log_valid;
     bzd_events_t ev_evict;
     bit evict_log_valid;
+    bit flush_issue;
+    bit [SET_W-1:0] flush_set;
+    bit report_valid;
+    bit [SET_W-1:0] report_set;
+    bit [1:0] report_result;
   } lookup_sample_t;
 
   class bzd_lookup_board;
@@ -139,6 +160,23 @@ package bzd_lookup_board_pkg;
     int expected_corrected;
     int injected;
 
+    // Ways whose body or both key copies were made uncorrectable, and the entries they held
+    bit [NUM_WAYS-1:0] lost_body[int];
+    bit [NUM_WAYS-1:0] lost_key[int];
+    ref_entry_t lost_entry[int][int];
+    recovery_t recoveries[$];
+    bit spare_before;
+    int stat_recover;
+    int stat_uncontained;
+    int stat_recover_short;
+    int stat_flush_evict;
+    int stat_flush_steps;
+    int expected_uncorrectable;
+    int cleared_set[2];
+    bit [NUM_WAYS-1:0] cleared_ways[2];
+    int cleared_now_set;
+    bit [NUM_WAYS-1:0] cleared_now;
+
     function new(bit [HOME_W-1:0] home_id, bit [RLOG_W-1:0] region_log, bit hashed, bit lazy_merge);
       home = home_id;
       rlog = region_log;
@@ -156,6 +194,17 @@ package bzd_lookup_board_pkg;
       stat_parks = 0;
       stat_full_sets = 0;
       injected = 0;
+      spare_before = 0;
+      stat_recover = 0;
+      stat_uncontained = 0;
+      stat_recover_short = 0;
+      stat_flush_evict = 0;
+      stat_flush_steps = 0;
+      expected_uncorrectable = 0;
+      cleared_set = '{-1, -1};
+      cleared_ways = '{'0, '0};
+      cleared_now_set = -1;
+      cleared_now = '0;
       min_wb_free = WB_DEPTH;
       write_hold_cycles = 0;
       expected_corrected = 0;
@@ -194,6 +243,8 @@ package bzd_lookup_board_pkg;
         retiring[i] = stub.trk[i].active && stub.trk[i].retire_cycle <= now;
         foreach (paced[k])
         if (paced[k].tid == i && paced[k].gen == stub.trk[i].gen) retiring[i] = 0;
+        foreach (recoveries[k])
+        if (recoveries[k].tid == i && recoveries[k].gen == stub.trk[i].gen) retiring[i] = 0;
       end
     endfunction
 
@@ -210,11 +261,30 @@ package bzd_lookup_board_pkg;
       return int'(r.opcode inside {OP_GETS, OP_GETM, OP_UPGRADE});
     endfunction
 
+    // Whether S4 may claim one more tracker in this cycle: one must stay free beyond the credits
+    // of the lookups in S2 to S5 and the two that a retry entry waiting for free trackers takes.
+    // A lookup in S5 holds what it claimed at S4, which is what it allocates now when that is
+    // more than its issue credits.
+    function bit spare_now(lookup_sample_t s);
+      int reserved = 0;
+      foreach (issued[k]) begin
+        int held = issued[k].credits;
+        if (k == 0 && issued[k].cycle == cycle - 4) begin
+          int allocated = int'(s.alloc_valid[0]) + int'(s.alloc_valid[1]);
+          if (allocated > held) held = allocated;
+        end
+        reserved += held;
+      end
+      return s.free_count >= reserved + (s.rq_pair ? 2 : 0) + 2;
+    endfunction
+
     function void step(lookup_sample_t s);
       bit retiring[NUM_TRACKERS];
       bit new_issue = s.new_issue;
       bit retry_issue = s.retry_issue;
+      bit spare;
       cycle = s.cycle;
+      spare = spare_now(s);
 
       // Record issues and accepted requests, after checking the issue holds
       check(!(new_issue && retry_issue), "request and retry entry issued in one cycle");
@@ -249,6 +319,19 @@ package bzd_lookup_board_pkg;
               reserved
               ));
       end
+      if (s.flush_issue) begin
+        issue_t i;
+        check(!new_issue && !retry_issue, "flush step issued beside a request");
+        i.cycle = cycle;
+        i.req = '0;
+        i.retried = 0;
+        i.rq_id = '0;
+        i.credits = 0;
+        i.serial = -1;
+        i.flush = 1;
+        i.set = s.flush_set;
+        issued.push_back(i);
+      end
       if (new_issue) begin
         issue_t i;
         i.cycle = cycle;
@@ -256,6 +339,8 @@ package bzd_lookup_board_pkg;
         i.retried = 0;
         i.rq_id = '0;
         i.credits = issue_credits(s.req, 0, 0);
+        i.flush = 0;
+        i.set = dir.set_of(s.req.addr);
         i.serial = issue_count++;
         issued.push_back(i);
         accepted_serial[s.req] = i.serial;
@@ -268,11 +353,14 @@ package bzd_lookup_board_pkg;
         i.retried = 1;
         i.rq_id = s.rq_id;
         i.credits = issue_credits(s.rq_req, 1, s.rq_pair);
+        i.flush = 0;
+        i.set = dir.set_of(s.rq_req.addr);
         i.serial = accepted_serial.exists(s.rq_req) ? accepted_serial[s.rq_req] : -1;
         issued.push_back(i);
       end
       check(!(new_issue || retry_issue) || !s.init_busy, "lookup issued during the reset walk");
-      check(s.srch_valid == (new_issue || retry_issue), "search not raised exactly with an issue");
+      check(s.srch_valid == (new_issue || retry_issue || s.flush_issue),
+            "search not raised exactly with an issue");
 
       for (int bank = 0; bank < NUM_BANKS; bank++)
       if (int'(s.wb_free[bank]) < min_wb_free) min_wb_free = s.wb_free[bank];
@@ -281,9 +369,16 @@ package bzd_lookup_board_pkg;
       find_retiring(cycle, retiring);
 
       // Check the S5 lookup, then the paced BackInvs and events
+      cleared_now_set = -1;
+      cleared_now = '0;
       check_s5(s, retiring);
       check_pace(s);
       count_events(s);
+      spare_before = spare;
+      cleared_set[1] = cleared_set[0];
+      cleared_ways[1] = cleared_ways[0];
+      cleared_set[0] = cleared_now_set;
+      cleared_ways[0] = cleared_now;
 
       // Advance the tracker stand-in
       for (int slot = 0; slot < 2; slot++) begin
@@ -307,7 +402,7 @@ package bzd_lookup_board_pkg;
       foreach (retiring[i]) if (retiring[i]) stub.retire(cycle, i);
 
       // Answer this cycle's search at S3, from the state of the S2 cycle
-      if (s.srch_valid) begin
+      if (s.srch_valid && !s.flush_issue) begin
         int at = cycle + 2;
         bit blk_hit, reg_hit, rq_hit;
         bzd_wait_t blk_wait, reg_wait, rq_wait;
@@ -322,6 +417,22 @@ package bzd_lookup_board_pkg;
               ));
         stub.search(s.srch_addr, s.srch_set, s.srch_rq_valid, s.srch_rq_id, blk_hit, blk_wait,
                     reg_hit, reg_wait, rq_hit, rq_wait, way_lock);
+        result_valid[at] = 1;
+        result_blk_hit[at] = blk_hit;
+        result_blk_wait[at] = blk_wait;
+        result_reg_hit[at] = reg_hit;
+        result_reg_wait[at] = reg_wait;
+        result_rq_hit[at] = rq_hit;
+        result_rq_wait[at] = rq_wait;
+        result_way_lock[at] = way_lock;
+      end
+      if (s.flush_issue) begin
+        int at = cycle + 2;
+        bit blk_hit, reg_hit, rq_hit;
+        bzd_wait_t blk_wait, reg_wait, rq_wait;
+        bit [NUM_WAYS-1:0] way_lock;
+        stub.search('0, s.flush_set, 1'b0, '0, blk_hit, blk_wait, reg_hit, reg_wait, rq_hit,
+                    rq_wait, way_lock);
         result_valid[at] = 1;
         result_blk_hit[at] = blk_hit;
         result_blk_wait[at] = blk_wait;
@@ -427,12 +538,32 @@ package bzd_lookup_board_pkg;
     endfunction
 
     function void apply_write_record(lookup_sample_t s, int set);
+      bit [NUM_WAYS-1:0] lost = lost_ways(set);
       if (!s.wr_valid) return;
       check(s.wr_set == set, $sformatf(
             "write record for set %0d, decision in set %0d", s.wr_set, set));
       for (int way = 0; way < NUM_WAYS; way++) begin
         if (s.wr_mask[way]) shadow[s.wr_set][way] = s.wr_entry[way];
+        if (s.wr_mask[way] && lost[way])
+          check(0, $sformatf("record writes uncorrectable way %0d of set %0d outside a recovery",
+                             way, set));
       end
+    endfunction
+
+    function bit [NUM_WAYS-1:0] lost_ways(int set);
+      bit [NUM_WAYS-1:0] ways = '0;
+      if (lost_body.exists(set)) ways |= lost_body[set];
+      if (lost_key.exists(set)) ways |= lost_key[set];
+      return ways;
+    endfunction
+
+    // Record a way made uncorrectable by the testbench
+    function void mark_lost(int set, int way, bit key);
+      if (!lost_body.exists(set)) lost_body[set] = '0;
+      if (!lost_key.exists(set)) lost_key[set] = '0;
+      if (key) lost_key[set][way] = 1'b1;
+      else lost_body[set][way] = 1'b1;
+      lost_entry[set][way] = from_array(shadow[set][way], SET_W'(set), home, rlog, hash);
     endfunction
 
     function void compare_set(int set, string what);
@@ -446,6 +577,240 @@ package bzd_lookup_board_pkg;
       end else begin
         checks++;
       end
+    endfunction
+
+    // Tracker and snoop of an evicted entry. A region victim's BackInvs are paced.
+    function void expect_eviction(input ref_entry_t victim, input int set, input bit [TRK_W-1:0] tid,
+                                  input bit [GEN_W-1:0] gen, output bzd_trk_alloc_t evict_expect,
+                                  ref bzd_msg_t expected_snoops[$]);
+      evict_expect = '0;
+      evict_expect.addr = victim.base;
+      evict_expect.set = SET_W'(set);
+      if (victim.region) begin
+        paced_t p;
+        evict_expect.kind = TRK_EVICT_REGION;
+        evict_expect.region_lock = 1'b1;
+        evict_expect.pending_blocks = victim.presence;
+        evict_expect.pending_cores = NUM_CORES'(1) << victim.owner;
+        evict_expect.requester = victim.owner;
+        evict_expect.count = PENDING_W'($countones(victim.presence));
+        p.tid = tid;
+        p.gen = gen;
+        p.owner = victim.owner;
+        p.base = victim.base;
+        p.pending = victim.presence;
+        p.last_cycle = -1000;
+        paced.push_back(p);
+      end else begin
+        bzd_msg_t snoop = '0;
+        evict_expect.kind = TRK_EVICT_BLOCK;
+        evict_expect.pending_cores = victim.sharers;
+        evict_expect.count = PENDING_W'($countones(victim.sharers));
+        snoop.opcode = victim.em ? OP_BACKINV : OP_INV;
+        snoop.targets = victim.sharers;
+        snoop.tracker = tid;
+        snoop.gen = gen;
+        snoop.addr = victim.base;
+        snoop.mask = victim.em ? GROUP_BLOCKS'(1) << victim.base[3:0] : '0;
+        snoop.dir_inv = 1'b1;
+        expected_snoops.push_back(snoop);
+      end
+    endfunction
+
+    // Write record of a lookup that changes no entry of its own: at most one corrected way,
+    // written back as the shadow holds it, besides the ways in `changed`
+    function void check_scrub_only(lookup_sample_t s, int set, bit [NUM_WAYS-1:0] changed,
+                                   string what);
+      bit [NUM_WAYS-1:0] others = s.wr_valid ? (s.wr_mask & ~changed) : '0;
+      check($countones(others) <= 1, $sformatf("%s writes ways %b besides %b", what, s.wr_mask,
+                                               changed));
+      for (int way = 0; way < NUM_WAYS; way++)
+      if (others[way])
+        check(s.wr_entry[way] == shadow[set][way], $sformatf(
+              "%s changes way %0d of set %0d", what, way, set));
+    endfunction
+
+    // A lookup of a set with an uncorrectable way. It takes the lowest one and changes nothing
+    // else. A lost body needs a tracker, from the lookup's credits or spare at S4, and is
+    // recovered. A lost key is invalidated. A request or Put parks, a flush step reports retry.
+    function void check_lost(lookup_sample_t s, bzd_trace_t t, issue_t i, int set,
+                             ref decision_t d);
+      bit [NUM_WAYS-1:0] lost = lost_ways(set);
+      bit [NUM_WAYS-1:0] first = lost & (~lost + 1'b1);
+      int way = 0;
+      bit key;
+      bit credit;
+      bit invalidate;
+      ref_entry_t e;
+      string what;
+      for (int w = NUM_WAYS - 1; w >= 0; w--) if (first[w]) way = w;
+      key = lost_key[set][way];
+      credit = i.credits > 0 || spare_before;
+      invalidate = key || credit;
+      e = lost_entry[set][way];
+      d.lost_way = way;
+      what = i.flush ? $sformatf("flush step of set %0d", set) : req_text(t.req);
+      if (verbose)
+        $display("cycle %0d: %s meets uncorrectable way %0d (%s), %s", cycle, what, way,
+                 key ? "key" : "body", entry_text(e));
+
+      // Nothing of the decision table
+      check(!t.evict && !t.fold && !t.stale && !t.demotion && !s.alloc_valid[1] &&
+            !s.snp_valid[0] && !s.snp_valid[1] && !s.rsp_valid && !s.llc_valid && !s.drop_valid &&
+            !s.done_valid && s.ev_lookup.lookup == '0, $sformatf(
+            "%s decides beside uncorrectable way %0d", what, way));
+      if (i.flush) begin
+        check(!t.parked && !s.park_valid, $sformatf("%s parks", what));
+        check(s.report_valid && s.report_set == set && s.report_result == FLUSH_RETRY, $sformatf(
+              "%s reports %0d %0d for set %0d, expected retry", what, s.report_valid,
+              s.report_result, s.report_set));
+      end else begin
+        check(t.parked && s.park_valid && s.park_req == t.req && s.park_rq_valid == t.retried &&
+              (!t.retried || s.park_rq_id == i.rq_id), $sformatf(
+              "%s is not parked beside uncorrectable way %0d", what, way));
+        d.wait_kind = s.park_wait.kind;
+        d.tid = s.park_wait.tid;
+        d.gen = s.park_wait.gen;
+        stat_parks++;
+        stat_parks_by_kind[s.park_wait.kind]++;
+      end
+
+      if (key) begin
+        stat_uncontained++;
+        check(t.uncontained && !t.recover && !s.alloc_valid[0] && !t.victim_region &&
+              t.victim_addr == '0 && t.victim_mask == '0, $sformatf(
+              "%s: lost key of way %0d gives uncontained %0d recover %0d tracker %0d",
+              what, way, t.uncontained, t.recover, s.alloc_valid[0]));
+      end else if (credit) begin
+        bzd_trk_alloc_t a = s.alloc_data[0];
+        bit [GROUP_BLOCKS-1:0] mask = e.region ? bzd_region_mask(e.base, rlog) :
+            GROUP_BLOCKS'(1) << e.base[3:0];
+        recovery_t r;
+        stat_recover++;
+        check(t.recover && !t.uncontained && s.alloc_valid[0] && t.victim_region == e.region &&
+              t.victim_addr == e.base && t.victim_mask == mask && t.victim_owner == '0,
+              $sformatf(
+              "%s: recovery of %s shows recover %0d tracker %0d region %0d addr %h mask %h owner %0d, expected mask %h",
+              what, entry_text(e), t.recover, s.alloc_valid[0], t.victim_region,
+              t.victim_addr, t.victim_mask, t.victim_owner, mask));
+        check(a.kind == TRK_RECOVER && a.addr == e.base && a.region_lock == e.region &&
+              a.rlog == rlog && a.set == SET_W'(set) && a.way_mask == '0 && a.requester == '0 &&
+              a.follow == FOLLOW_NONE && !a.expect_compack && a.pending_cores == '1 &&
+              a.pending_blocks == '0 && int'(a.count) == NUM_CORES, $sformatf(
+              "%s: recovery tracker kind %0d addr %h region %0d rlog %0d set %0d ways %h requester %0d follow %0d compack %0d pending %h blocks %h count %0d, expected addr %h region %0d",
+              what, a.kind, a.addr, a.region_lock, a.rlog, a.set, a.way_mask, a.requester,
+              a.follow, a.expect_compack, a.pending_cores, a.pending_blocks, a.count, e.base,
+              e.region));
+        d.victim = e.base;
+        d.recover_tid = int'(s.alloc_tid[0]);
+        d.recover_gen = s.alloc_gen[0];
+        r.tid = int'(s.alloc_tid[0]);
+        r.gen = s.alloc_gen[0];
+        r.addr = e.base;
+        r.mask = mask;
+        r.pending = '1;
+        recoveries.push_back(r);
+
+        // A request on the recovered block or region waits for the recovery
+        if (!i.flush && (e.region ? stub.same_region(t.req.addr, e.base, rlog) :
+                         t.req.addr == e.base))
+          check(s.park_wait.kind == WAIT_TRACKER, $sformatf(
+                "%s inside the recovered %s parks with wait kind %0d", what, entry_text(e),
+                s.park_wait.kind));
+      end else begin
+        stat_recover_short++;
+        check(!t.recover && !t.uncontained && !s.alloc_valid[0], $sformatf(
+              "%s recovers way %0d with no tracker spare", what, way));
+        if (!i.flush)
+          check(s.park_wait.kind != WAIT_NONE, $sformatf(
+                "%s parks on nothing with no tracker spare for the recovery", what));
+      end
+
+      // The record invalidates the way, or leaves it when no tracker was spare
+      if (invalidate) begin
+        int index = dir.find_entry(set, e);
+        check(s.wr_valid && s.wr_mask[way] && s.wr_entry[way] == '0, $sformatf(
+              "%s does not invalidate way %0d", what, way));
+        lost_body[set][way] = 1'b0;
+        lost_key[set][way] = 1'b0;
+        cleared_now_set = set;
+        cleared_now = first;
+        if (index >= 0) dir.remove(set, index);
+        check_scrub_only(s, set, first, what);
+      end else begin
+        check(!(s.wr_valid && s.wr_mask[way]), $sformatf(
+              "%s writes way %0d with no tracker spare for the recovery", what, way));
+        check_scrub_only(s, set, '0, what);
+      end
+      apply_write_record(s, set);
+      compare_set(set, what);
+    endfunction
+
+    // A flush step of a set with no uncorrectable way: the lowest valid way that no tracker
+    // locks is evicted when a tracker is spare
+    function void check_flush(lookup_sample_t s, bzd_trace_t t, int set, ref decision_t d);
+      bit [NUM_WAYS-1:0] valid = '0;
+      bit [NUM_WAYS-1:0] open = '0;
+      bit [NUM_WAYS-1:0] first;
+      bzd_msg_t expected_snoops[$];
+      bzd_trk_alloc_t evict_expect;
+      string what = $sformatf("flush step of set %0d", set);
+      stat_flush_steps++;
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        valid[way] = shadow[set][way].key.valid;
+        open[way] = valid[way] && !stub.locked_between(set, way, cycle - 3, cycle);
+      end
+      first = open & (~open + 1'b1);
+      check(!t.parked && !s.park_valid && !s.alloc_valid[1] && !s.snp_valid[0] && !s.rsp_valid &&
+            !s.llc_valid && !s.drop_valid && !s.done_valid && !t.fold && s.ev_lookup.lookup == '0,
+            $sformatf("%s parks, folds or sends a message of its own", what));
+      check(s.report_valid && s.report_set == set, $sformatf("%s reports nothing", what));
+      if (t.evict) begin
+        ref_entry_t victim;
+        int way;
+        stat_flush_evict++;
+        if (t.victim_region) victim = region_entry(t.victim_addr, t.victim_owner, t.victim_mask);
+        else begin
+          int block = dir.find_block(set, t.victim_addr);
+          if (block >= 0) victim = dir.sets[set][block];
+        end
+        way = shadow_way(set, victim);
+        check(way >= 0 && first[way], $sformatf(
+              "%s evicts %s in way %0d, the lowest open way is %b", what, entry_text(victim),
+              way, first));
+        check(s.report_result == FLUSH_EVICTED && s.alloc_valid[0] && spare_before, $sformatf(
+              "%s evicts with report %0d tracker %0d spare %0d", what, s.report_result,
+              s.alloc_valid[0], spare_before));
+        expect_eviction(victim, set, s.alloc_tid[0], s.alloc_gen[0], evict_expect,
+                        expected_snoops);
+        check(s.alloc_data[0].kind == evict_expect.kind && s.alloc_data[0].addr == evict_expect.addr
+              && s.alloc_data[0].pending_blocks == evict_expect.pending_blocks
+              && s.alloc_data[0].count == evict_expect.count
+              && (evict_expect.region_lock || s.alloc_data[0].pending_cores == evict_expect.pending_cores),
+              $sformatf("%s: eviction tracker kind %0d addr %h count %0d, expected kind %0d addr %h count %0d",
+                        what, s.alloc_data[0].kind, s.alloc_data[0].addr, s.alloc_data[0].count,
+                        evict_expect.kind, evict_expect.addr, evict_expect.count));
+        check(s.snp_valid[1] == (expected_snoops.size() > 0) &&
+              (expected_snoops.size() == 0 || same_msg(s.snp_msg[1], expected_snoops[0])),
+              $sformatf("%s: eviction snoop %0d %s", what, s.snp_valid[1], msg_text(s.snp_msg[1])));
+        if (way >= 0) begin
+          int index = dir.find_entry(set, victim);
+          if (index >= 0) dir.remove(set, index);
+          check(s.wr_mask[way] && s.wr_entry[way] == '0, $sformatf(
+                "%s does not write way %0d invalid", what, way));
+          check_scrub_only(s, set, NUM_WAYS'(1) << way, what);
+        end
+      end else begin
+        check(!s.alloc_valid[0] && !s.snp_valid[1], $sformatf("%s allocates without evicting",
+                                                              what));
+        check(s.report_result == ((valid == '0) ? FLUSH_EMPTY : FLUSH_RETRY), $sformatf(
+              "%s reports %0d with valid ways %b", what, s.report_result, valid));
+        check(open == '0 || !spare_before, $sformatf(
+              "%s evicts nothing with open ways %b and a tracker spare", what, open));
+        check_scrub_only(s, set, '0, what);
+      end
+      apply_write_record(s, set);
+      compare_set(set, what);
     endfunction
 
     function void check_s5(lookup_sample_t s, bit retiring[NUM_TRACKERS]);
@@ -486,7 +851,7 @@ package bzd_lookup_board_pkg;
         return;
       end
 
-      set = dir.set_of(t.req.addr);
+      set = i.set;
       check(t.set == set, $sformatf("trace set %0d, expected %0d", t.set, set));
       d.cycle = cycle;
       d.req = t.req;
@@ -495,6 +860,33 @@ package bzd_lookup_board_pkg;
       d.fold = t.fold;
       d.victim = t.victim_addr;
       d.tid = -1;
+      d.recover = t.recover;
+      d.uncontained = t.uncontained;
+      d.lost_way = -1;
+      d.recover_tid = -1;
+
+      // The array counts the ways that the records of the two lookups ahead still rewrite
+      begin
+        bit [NUM_WAYS-1:0] seen = lost_ways(set);
+        for (int ahead = 0; ahead < 2; ahead++)
+        if (cleared_set[ahead] == set) seen |= cleared_ways[ahead];
+        if (seen != '0) expected_uncorrectable++;
+      end
+
+      // The lowest uncorrectable way of the set is taken before anything else
+      if (lost_ways(set) != '0) begin
+        check_lost(s, t, i, set, d);
+        decisions.push_back(d);
+        return;
+      end
+      check(!t.recover && !t.uncontained, $sformatf(
+            "trace shows recover %0d uncontained %0d in set %0d with no uncorrectable way",
+            t.recover, t.uncontained, set));
+      if (i.flush) begin
+        check_flush(s, t, set, d);
+        decisions.push_back(d);
+        return;
+      end
 
       if (t.parked) begin
         // A park changes nothing and names a real wait
@@ -657,37 +1049,7 @@ package bzd_lookup_board_pkg;
             stat_evict++;
             check(!fold_possible, $sformatf("%s evicted where it should fold", entry_text(victim)));
             expect_evict_tracker = 1;
-            evict_expect.addr = victim.base;
-            evict_expect.set = SET_W'(set);
-            if (victim.region) begin
-              paced_t p;
-              evict_expect.kind = TRK_EVICT_REGION;
-              evict_expect.region_lock = 1'b1;
-              evict_expect.pending_blocks = victim.presence;
-              evict_expect.pending_cores = NUM_CORES'(1) << victim.owner;
-              evict_expect.requester = victim.owner;
-              evict_expect.count = PENDING_W'($countones(victim.presence));
-              p.tid = tid1;
-              p.gen = gen1;
-              p.owner = victim.owner;
-              p.base = victim.base;
-              p.pending = victim.presence;
-              p.last_cycle = -1000;
-              paced.push_back(p);
-            end else begin
-              bzd_msg_t snoop = '0;
-              evict_expect.kind = TRK_EVICT_BLOCK;
-              evict_expect.pending_cores = victim.sharers;
-              evict_expect.count = PENDING_W'($countones(victim.sharers));
-              snoop.opcode = victim.em ? OP_BACKINV : OP_INV;
-              snoop.targets = victim.sharers;
-              snoop.tracker = tid1;
-              snoop.gen = gen1;
-              snoop.addr = victim.base;
-              snoop.mask = victim.em ? GROUP_BLOCKS'(1) << victim.base[3:0] : '0;
-              snoop.dir_inv = 1'b1;
-              expected_snoops.push_back(snoop);
-            end
+            expect_eviction(victim, set, tid1, gen1, evict_expect, expected_snoops);
           end
           d.victim = victim.base;
           if (victim_index >= 0) begin
@@ -856,6 +1218,22 @@ package bzd_lookup_board_pkg;
       int found = -1;
       if (!(s.pace_valid)) return;
       paced_sent++;
+
+      // One BackInv to each core for a recovery, with the whole mask
+      foreach (recoveries[k])
+      if (recoveries[k].tid == s.pace_msg.tracker && recoveries[k].gen == s.pace_msg.gen) found = k;
+      if (found >= 0) begin
+        check(s.pace_msg.opcode == OP_BACKINV && $countones(s.pace_msg.targets) == 1 &&
+              (s.pace_msg.targets & recoveries[found].pending) != '0 &&
+              s.pace_msg.addr == recoveries[found].addr && s.pace_msg.mask == recoveries[found].mask
+              && s.pace_msg.dir_inv, $sformatf(
+              "recovery BackInv %s, expected one of cores %h addr %h mask %h",
+              msg_text(s.pace_msg), recoveries[found].pending, recoveries[found].addr,
+              recoveries[found].mask));
+        recoveries[found].pending &= ~s.pace_msg.targets;
+        if (recoveries[found].pending == '0) recoveries.delete(found);
+        return;
+      end
       foreach (paced[k])
       if (paced[k].tid == s.pace_msg.tracker && paced[k].gen == s.pace_msg.gen) found = k;
       check(found >= 0, $sformatf(
@@ -896,7 +1274,8 @@ package bzd_lookup_board_pkg;
       ev_totals["merge"] += int'(s.ev_lookup.merge);
       ev_totals["stale"] += int'(s.ev_lookup.stale);
       ev_totals["corrected"] += int'(s.ev_array.corrected);
-      ev_totals["array"] += int'(s.ev_array.uncorrectable) + int'(s.array_log_valid);
+      ev_totals["uncorrectable"] += int'(s.ev_array.uncorrectable);
+      ev_totals["array_log"] += int'(s.array_log_valid);
       ev_totals["evict"] += int'(s.ev_evict.lookup) + int'(s.ev_evict.merge) + int'(s.ev_evict.dir_inv) +
                           int'(s.evict_log_valid);
       if (s.lookup_log_valid) begin
@@ -979,6 +1358,8 @@ package bzd_lookup_board_pkg;
     function void final_counts();
       check(paced.size() == 0, $sformatf("%0d region victims still owe paced BackInvs", paced.size()
             ));
+      check(recoveries.size() == 0, $sformatf("%0d recoveries still owe BackInvs",
+                                              recoveries.size()));
       check(stale_logs.size() == 0, $sformatf("%0d stale decisions never logged", stale_logs.size()
             ));
       check(ev_totals["stale"] == dir.stat_stale, $sformatf(
@@ -1006,16 +1387,23 @@ package bzd_lookup_board_pkg;
             3 * injected,
             injected
             ));
-      check(ev_totals["array"] == ev_totals["corrected"], $sformatf(
-            "the array reports %0d other ECC events and log records for %0d corrected errors",
-            ev_totals["array"],
-            ev_totals["corrected"]
-            ));
+      check(ev_totals["uncorrectable"] == expected_uncorrectable, $sformatf(
+            "%0d uncorrectable errors counted, expected %0d", ev_totals["uncorrectable"],
+            expected_uncorrectable));
+      check(ev_totals["array_log"] >= ev_totals["corrected"] &&
+            ev_totals["array_log"] >= ev_totals["uncorrectable"] &&
+            ev_totals["array_log"] <= ev_totals["corrected"] + ev_totals["uncorrectable"],
+            $sformatf(
+            "the array logs %0d records for %0d corrected and %0d uncorrectable lookups",
+            ev_totals["array_log"], ev_totals["corrected"], ev_totals["uncorrectable"]));
       check(ev_totals["evict"] == 0, "the eviction unit counts events");
       $display(
           "parks by wait kind: tracker %0d, set %0d, free %0d, none %0d; full-set decisions %0d; paced BackInvs %0d",
           stat_parks_by_kind[WAIT_TRACKER], stat_parks_by_kind[WAIT_SET],
           stat_parks_by_kind[WAIT_FREE], stat_parks_by_kind[WAIT_NONE], stat_full_sets, paced_sent);
+      $display(
+          "uncorrectable ways: %0d recovered, %0d invalidated with a lost key, %0d left for want of a tracker; flush steps %0d, flush evictions %0d",
+          stat_recover, stat_uncontained, stat_recover_short, stat_flush_steps, stat_flush_evict);
     endfunction
 
   endclass

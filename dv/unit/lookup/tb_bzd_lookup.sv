@@ -245,6 +245,11 @@ module tb_bzd_lookup;
       x.array_log_valid = ev_array.log_valid;
       x.ev_evict = ev_evict.ev;
       x.evict_log_valid = ev_evict.log_valid;
+      x.flush_issue = vic.flush_take;
+      x.flush_set = vic.flush_set;
+      x.report_valid = vic.report_valid;
+      x.report_set = vic.report_set;
+      x.report_result = vic.report_result;
       if (x.new_issue) begin
         issue_cycle_of[req.req] = cycle;
         void'(request_queue.pop_front());
@@ -311,6 +316,7 @@ module tb_bzd_lookup;
     ctl.lazy = mode_lazy;
     ctl.pace = 8'd4;
     ctl.req_stop = 1'b0;
+    ctl.walk_start = 1'b0;
     ctl.idle = 1'b0;
     board = new(HOME, mode_rlog, mode_hash, mode_lazy);
     if (!$value$plusargs("test=%s", test_name)) test_name = "hazards";
@@ -325,7 +331,7 @@ module tb_bzd_lookup;
     $display(
         "write buffer: %0d rewrites of buffered ways, %0d cycles held for write records, fewest free records %0d",
         wbuf_rewrites, wbuf_hold_cycles, wbuf_fewest_free);
-    if (test_name != "random") begin
+    if (test_name == "all" || test_name == "hazards") begin
       check(wbuf_rewrites > 0, "no capture rewrote a buffered way");
       check(wbuf_hold_cycles > 0, "the write buffer never held an issue");
     end

@@ -690,6 +690,293 @@ task automatic wait_quiet_issue();
 endtask
 
 // -------------------------------------------------------------------------------------------
+// Uncorrectable ways
+
+// Flip two bits of the body, or two bits of each key copy, of the way that holds a reference
+// entry. The write buffer must be empty, or a buffered record would cover the flips.
+task automatic lose_entry(bit [SET_W-1:0] set, ref_entry_t e, bit key);
+  bit [7:0] row = set[9:2];
+  int bits[$];
+  while (arr.wb_free[0] != WB_CNT_W'(WB_DEPTH)) @(negedge clk);
+  inject_way = board.shadow_way(set, e);
+  check(inject_way >= 0, $sformatf("no way holds %s", entry_text(e)));
+  if (inject_way < 0) return;
+  inject_bank = int'(set[1:0] ^ row[1:0] ^ row[3:2] ^ row[5:4] ^ row[7:6]);
+  inject_row = int'(row);
+  if (key) bits = '{KEY_A_LSB + 1, KEY_A_LSB + 2, KEY_B_LSB + 1, KEY_B_LSB + 2};
+  else bits = '{BODY_LSB + 40, BODY_LSB + 41};
+  foreach (bits[k]) begin
+    inject_bit = bits[k];
+    ->inject_now;
+    #1;
+  end
+  board.mark_lost(set, inject_way, key);
+  $display("cycle %0d: %s of way %0d of set %0d lost, %s", cycle, key ? "both key copies" : "body",
+           inject_way, set, entry_text(e));
+endtask
+
+// A block entry S{1, 2} on block 0 of region 0 and a region entry {4} with blocks 0 and 1 of
+// region 1
+task automatic build_lost_set(bit [SET_W-1:0] set, output ref_entry_t block,
+                              output ref_entry_t region);
+  int index;
+  send(make_req(OP_GETS, 1, block_addr(set, 0, 0)));
+  settle();
+  send(make_req(OP_GETS, 2, block_addr(set, 0, 0)));
+  settle();
+  send(make_req(OP_GETS, 4, block_addr(set, 1, 0)));
+  settle();
+  send(make_req(OP_GETS, 4, block_addr(set, 1, 1)));
+  settle();
+  index = board.dir.find_block(set, block_addr(set, 0, 0));
+  check(index >= 0, $sformatf("no block entry for block 0 of set %0d", set));
+  block = (index >= 0) ? board.dir.sets[set][index] : '0;
+  index = board.dir.find_region_owner(set, block_addr(set, 1, 0), 7'd4);
+  check(index >= 0, $sformatf("no region entry of core 4 in set %0d", set));
+  region = (index >= 0) ? board.dir.sets[set][index] : '0;
+endtask
+
+function automatic decision_t recovery_of(bzd_req_t r);
+  decision_t none;
+  none.cycle = -1;
+  foreach (board.decisions[k])
+  if (board.decisions[k].req == r && (board.decisions[k].recover || board.decisions[k].uncontained))
+    return board.decisions[k];
+  return none;
+endfunction
+
+// A request or Put meets a lost body. It recovers the entry, waits for the recovery when its
+// block is one that the recovery locks, and is decided afterwards.
+task automatic case_lost_body(bit [SET_W-1:0] set, bit region, bit put);
+  ref_entry_t block;
+  ref_entry_t region_e;
+  ref_entry_t lost;
+  bzd_req_t r;
+  decision_t first;
+  decision_t last;
+  string what;
+  build_lost_set(set, block, region_e);
+  lost = region ? region_e : block;
+  lose_entry(set, lost, 1'b0);
+  if (put) r = region ? make_req(OP_PUTE, 4, block_addr(set, 1, 1)) :
+                        make_req(OP_PUTS, 1, block_addr(set, 0, 0));
+  else r = region ? make_req(OP_GETM, 9, block_addr(set, 1, 1)) :
+                    make_req(OP_GETM, 9, block_addr(set, 0, 0));
+  what = $sformatf("lost %s body with a %s", region ? "region" : "block", put ? "Put" : "request");
+  send(r);
+  settle();
+  first = first_decision_of(r);
+  last = last_decision_of(r);
+  check(first.cycle >= 0 && first.parked && first.recover && first.victim == lost.base &&
+        first.wait_kind == WAIT_TRACKER && first.tid == first.recover_tid &&
+        first.gen == first.recover_gen, $sformatf(
+        "%s: the lookup parked %0d recover %0d victim %h wait %0d on %0d, expected a park on its recovery of %h",
+        what, first.parked, first.recover, first.victim, first.wait_kind, first.tid, lost.base));
+  check(last.cycle > first.cycle && !last.parked, $sformatf(
+        "%s: not decided after the recovery", what));
+  check(board.dir.find_entry(set, lost) < 0, $sformatf("%s: %s is still tracked", what,
+                                                       entry_text(lost)));
+  $display("cycle %0d: %s: recovered in cycle %0d, decided in cycle %0d", cycle, what,
+           first.cycle, last.cycle);
+endtask
+
+// Several uncorrectable ways in one set, taken lowest first by lookups `gap` cycles apart.
+// Lookups one and two cycles behind see the ways of the lookups ahead as invalid and clean.
+task automatic case_lost_many(bit [SET_W-1:0] set, int gap, int lost_count, bit with_key);
+  bzd_req_t puts[$];
+  int ways[$];
+  int start;
+  fill_set(set, 0, lost_count + 2, 20);
+  for (int k = lost_count + 1; k >= 2; k--) begin
+    int index = board.dir.find_region_owner(set, block_addr(set, k, 0), 7'(20 + k));
+    check(index >= 0, $sformatf("no region entry %0d in set %0d", k, set));
+    if (index >= 0) lose_entry(set, board.dir.sets[set][index], with_key && k == 3);
+  end
+  start = cycle + 2;
+  for (int k = 0; k <= lost_count; k++) begin
+    puts.push_back(make_req(OP_PUTS, 90, block_addr(set, 40 + k, 0)));
+    push_request(puts[k], start + gap * k);
+  end
+  settle();
+  foreach (puts[k]) begin
+    decision_t d = first_decision_of(puts[k]);
+    check(issue_cycle_of.exists(puts[k]) && issue_cycle_of[puts[k]] == start + gap * k,
+          $sformatf("lost ways at gap %0d: Put %0d did not issue in cycle %0d", gap, k,
+                    start + gap * k));
+    if (k < lost_count) begin
+      check(d.cycle >= 0 && d.parked && (d.recover || d.uncontained) && d.wait_kind == WAIT_NONE,
+            $sformatf("lost ways at gap %0d: Put %0d parked %0d recover %0d wait %0d", gap, k,
+                      d.parked, d.recover, d.wait_kind));
+      ways.push_back(d.lost_way);
+      if (k > 0)
+        check(d.lost_way > ways[k-1], $sformatf(
+              "lost ways at gap %0d: Put %0d took way %0d after way %0d", gap, k, d.lost_way,
+              ways[k-1]));
+    end else begin
+      check(d.cycle >= 0 && !d.parked && !d.recover && !d.uncontained, $sformatf(
+            "lost ways at gap %0d: Put %0d behind the last lost way parked %0d", gap, k,
+            d.parked));
+    end
+    check(last_decision_of(puts[k]).cycle >= 0 && !last_decision_of(puts[k]).parked,
+          $sformatf("lost ways at gap %0d: Put %0d never decided", gap, k));
+  end
+  check(board.lost_ways(set) == '0, $sformatf("lost ways at gap %0d: ways %b left", gap,
+                                              board.lost_ways(set)));
+  $display("cycle %0d: %0d lost ways of set %0d taken at gap %0d in ways %p", cycle, lost_count,
+           set, gap, ways);
+endtask
+
+// With every tracker in use, a Put that meets a lost body leaves the way and parks on free
+// trackers. Retried with two credits, it recovers the entry.
+task automatic case_lost_no_spare(bit [SET_W-1:0] set);
+  ref_entry_t block;
+  ref_entry_t region_e;
+  bzd_req_t put = make_req(OP_PUTS, 91, block_addr(set, 30, 0));
+  decision_t first;
+  decision_t recovery;
+  int waited = 0;
+  build_lost_set(set, block, region_e);
+  lose_entry(set, region_e, 1'b0);
+  board.stub.hold_all = 1;
+  for (int k = 0; k < NUM_TRACKERS; k++)
+    push_request(make_req(OP_GETS, k % 8, block_addr(SET_W'(600 + k % 32), 60 + k / 32, 0)), 0);
+  while (board.stub.free_count() != 0 && waited < 1000) begin
+    @(negedge clk);
+    waited++;
+  end
+  check(board.stub.free_count() == 0, "no spare: the pool did not fill");
+  send(put);
+  repeat (20) @(negedge clk);
+  first = first_decision_of(put);
+  check(first.cycle >= 0 && first.parked && !first.recover && first.wait_kind == WAIT_FREE &&
+        board.lost_ways(set) != '0, $sformatf(
+        "no spare: the Put parked %0d recover %0d wait %0d, lost ways %b", first.parked,
+        first.recover, first.wait_kind, board.lost_ways(set)));
+  settle();
+  recovery = recovery_of(put);
+  check(recovery.cycle > first.cycle && recovery.recover && board.lost_ways(set) == '0,
+        "no spare: the retried Put did not recover the entry");
+  check(last_decision_of(put).cycle >= 0 && !last_decision_of(put).parked,
+        "no spare: the Put was never decided");
+  $display("cycle %0d: no spare tracker: parked in cycle %0d, recovered in cycle %0d", cycle,
+           first.cycle, recovery.cycle);
+endtask
+
+// Both key copies lost: the way is invalidated, nothing is allocated, and the request parks
+task automatic case_lost_key(bit [SET_W-1:0] set);
+  ref_entry_t block;
+  ref_entry_t region_e;
+  bzd_req_t r = make_req(OP_GETS, 12, block_addr(set, 0, 0));
+  decision_t first;
+  build_lost_set(set, block, region_e);
+  lose_entry(set, block, 1'b1);
+  send(r);
+  settle();
+  first = first_decision_of(r);
+  check(first.cycle >= 0 && first.parked && first.uncontained && !first.recover &&
+        first.wait_kind == WAIT_NONE, $sformatf(
+        "lost key: the request parked %0d uncontained %0d recover %0d wait %0d", first.parked,
+        first.uncontained, first.recover, first.wait_kind));
+  check(last_decision_of(r).cycle > first.cycle && !last_decision_of(r).parked,
+        "lost key: the request was never decided");
+  check(board.dir.find_region_owner(set, r.addr, 7'd12) >= 0,
+        "lost key: the request did not miss after the invalidation");
+endtask
+
+// A lost body in a region entry that a request tracker has locked by extending it. The next
+// request of that block recovers the entry anyway and waits on its own lock.
+task automatic case_lost_locked(bit [SET_W-1:0] set);
+  ref_entry_t region_e;
+  bzd_req_t extend = make_req(OP_GETS, 4, block_addr(set, 1, 1));
+  bzd_req_t r = make_req(OP_GETM, 6, block_addr(set, 1, 1));
+  decision_t first;
+  decision_t held;
+  int index;
+  send(make_req(OP_GETS, 4, block_addr(set, 1, 0)));
+  settle();
+  board.stub.hold_all = 1;
+  send(extend);
+  wait_quiet();
+  held = first_decision_of(extend);
+  index = board.dir.find_region_owner(set, block_addr(set, 1, 0), 7'd4);
+  check(index >= 0 && held.cycle >= 0 && !held.parked && held.tid >= 0,
+        "locked: the extension was not decided");
+  if (index < 0) return;
+  region_e = board.dir.sets[set][index];
+  lose_entry(set, region_e, 1'b0);
+  send(r);
+  repeat (20) @(negedge clk);
+  first = first_decision_of(r);
+  check(first.cycle >= 0 && first.parked && first.recover && first.victim == region_e.base &&
+        first.wait_kind == WAIT_TRACKER && first.tid == held.tid, $sformatf(
+        "locked: the request parked %0d recover %0d wait %0d on %0d, expected a recovery and a wait on tracker %0d",
+        first.parked, first.recover, first.wait_kind, first.tid, held.tid));
+  settle();
+  check(last_decision_of(r).cycle > first.cycle && !last_decision_of(r).parked,
+        "locked: the request was never decided");
+endtask
+
+task automatic run_recover();
+  if (mode_rlog == 0) begin
+    check(0, "the recovery cases need regions");
+    return;
+  end
+  $display("cycle %0d: lost bodies with a request and a Put", cycle);
+  case_lost_body(SET_W'(900), 1'b0, 1'b0);
+  case_lost_body(SET_W'(901), 1'b1, 1'b0);
+  case_lost_body(SET_W'(902), 1'b0, 1'b1);
+  case_lost_body(SET_W'(903), 1'b1, 1'b1);
+  $display("cycle %0d: several lost ways in one set", cycle);
+  case_lost_many(SET_W'(904), 1, 4, 1'b1);
+  case_lost_many(SET_W'(905), 2, 2, 1'b0);
+  $display("cycle %0d: no spare tracker, a lost key and a locked way", cycle);
+  case_lost_no_spare(SET_W'(907));
+  case_lost_key(SET_W'(908));
+  case_lost_locked(SET_W'(909));
+endtask
+
+// Stop request in and walk every set. The walk recovers or invalidates the lost ways that it
+// meets and evicts every other entry.
+task automatic run_flush_walk();
+  ref_entry_t block;
+  ref_entry_t region_e;
+  int waited = 0;
+  int flush_recoveries = 0;
+  int left = 0;
+  build_lost_set(SET_W'(920), block, region_e);
+  lose_entry(SET_W'(920), block, 1'b0);
+  lose_entry(SET_W'(920), region_e, 1'b0);
+  build_lost_set(SET_W'(921), block, region_e);
+  lose_entry(SET_W'(921), block, 1'b1);
+  lose_entry(SET_W'(921), region_e, 1'b0);
+  settle();
+  $display("cycle %0d: flush walk over %0d lost ways", cycle,
+           $countones(board.lost_ways(920)) + $countones(board.lost_ways(921)));
+  ctl.req_stop = 1'b1;
+  ctl.walk_start = 1'b1;
+  @(negedge clk);
+  ctl.walk_start = 1'b0;
+  while (ctl.walk_done !== 1'b1 && waited < 40000) begin
+    @(negedge clk);
+    waited++;
+  end
+  check(ctl.walk_done === 1'b1, "the flush walk did not end");
+  settle();
+  ctl.req_stop = 1'b0;
+  foreach (board.decisions[k])
+  if (board.decisions[k].req == '0 && board.decisions[k].recover) flush_recoveries++;
+  for (int set = 0; set < NUM_SETS; set++) left += board.dir.count(set);
+  $display("cycle %0d: flush walk took %0d cycles, %0d recoveries by flush steps, %0d entries left",
+           cycle, waited, flush_recoveries, left);
+  check(flush_recoveries == 3, $sformatf("flush steps recovered %0d entries, expected 3",
+                                         flush_recoveries));
+  check(left == 0 && board.lost_ways(920) == '0 && board.lost_ways(921) == '0,
+        "the flush walk left entries or lost ways");
+  dump_compare("after the flush walk");
+  board.final_counts();
+endtask
+
+// -------------------------------------------------------------------------------------------
 // Random traffic over a few sets
 
 bit [SET_W-1:0] random_sets[4] = '{10'd3, 10'd77, 10'd500, 10'd1001};
@@ -891,13 +1178,15 @@ task automatic run_hazards();
 endtask
 
 // Parts of a run: 0 hazard cases, 1 random traffic, 2 traffic cut by a reset and then random
-// traffic in plain sparse mode with hashing. Each part ends with the read-back.
+// traffic in plain sparse mode with hashing, 3 uncorrectable ways and a flush walk. Each part
+// ends with the read-back.
 task automatic run_test(string name);
   int count;
   int parts [$];
   if (!$value$plusargs("requests=%d", count)) count = 6000;
   if (name == "hazards") parts = '{0};
   else if (name == "random") parts = '{1};
+  else if (name == "recover") parts = '{3};
   else parts = '{0, 1, 2};
   foreach (parts[k]) begin
     if (parts[k] == 2) begin
@@ -905,7 +1194,9 @@ task automatic run_test(string name);
       reset_into_mode(3'd0, 1'b1, 1'b0);
     end
     if (parts[k] == 0) run_hazards();
+    else if (parts[k] == 3) run_recover();
     else run_random((parts[k] == 2) ? count / 2 : count);
     finish_checks();
+    if (parts[k] == 3) run_flush_walk();
   end
 endtask

@@ -19,3 +19,12 @@ lookup_unit_SOURCES := $(LOOKUP_TB_RTL) dv/unit/lookup/bzd_lookup_ref.sv dv/unit
 lookup_unit_FLAGS := +incdir+dv/unit/lookup
 lookup_unit_ARGS := +test=all +requests=6000
 lookup_unit_SEEDS := 1 2 3
+
+# Lost bodies and keys with requests, Puts and a flush walk
+TESTS += lookup_recover
+
+lookup_recover_TOP := tb_bzd_lookup
+lookup_recover_SOURCES := $(lookup_unit_SOURCES)
+lookup_recover_FLAGS := $(lookup_unit_FLAGS)
+lookup_recover_ARGS := +test=recover
+lookup_recover_SEEDS := 1 2
