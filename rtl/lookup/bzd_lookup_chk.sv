@@ -248,25 +248,23 @@ module bzd_lookup_chk
       flush_step && alloc_valid[0] && !trace.recover
       |-> alloc_request.kind inside {TRK_EVICT_BLOCK, TRK_EVICT_REGION});
 
-  // A lookup that meets an uncorrectable way invalidates it, allocates only the recovery
-  // tracker for a lost body, and decides and sends nothing else
+  // A lookup that recovers a lost body allocates only the recovery tracker and decides and
+  // sends nothing else
   a_recover_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (trace.recover || trace.uncontained) |-> trace.valid && trace.parked == !flush_step
+      trace.recover |-> trace.valid && trace.parked == !flush_step
       && !trace.evict && !trace.fold && !trace.stale && !trace.demotion && wr_valid
       && snp_valid == '0 && !rsp_valid && !llc_valid && !drop_valid && !done_valid
       && !plru_wr_valid && events.lookup == '0);
   a_recover_tracker :
   assert property (@(posedge clk) disable iff (!rst_n)
       trace.recover |-> alloc_valid == 2'b01 && victim_commit && victim_recover
-      && !trace.uncontained && trace.victim_owner == '0 && trace.victim_mask != '0);
+      && trace.victim_owner == '0 && trace.victim_mask != '0);
   a_recover_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
       victim_recover == trace.recover && (!victim_commit || trace.recover || trace.evict));
-  a_uncontained_silent :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      trace.uncontained |-> alloc_valid == '0 && !trace.victim_region && trace.victim_addr == '0
-      && trace.victim_mask == '0);
+  a_uncontained_written :
+  assert property (@(posedge clk) disable iff (!rst_n) trace.uncontained |-> trace.valid && wr_valid);
   a_recover_block_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
       trace.recover && !trace.victim_region |-> trace.victim_mask == GROUP_BLOCKS'(1) << trace.victim_addr[3:0]);

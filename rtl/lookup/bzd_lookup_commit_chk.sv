@@ -17,6 +17,7 @@ module bzd_lookup_commit_chk
     input bzd_entry_t [NUM_WAYS-1:0] wr_entry
 );
 
+  logic [NUM_WAYS-1:0] decided_ways;
   logic [NUM_WAYS-1:0] changed;
   logic [NUM_WAYS-1:0] scrub_only;
   logic prev_valid[2];
@@ -24,8 +25,8 @@ module bzd_lookup_commit_chk
   logic [NUM_WAYS-1:0] prev_mask[2];
   logic [NUM_WAYS-1:0] newer;
 
-  assign changed = (s5.decided ? (s5.new_way | s5.mod_way | s5.ext_way | s5.fold_target) : '0)
-      | (s5.valid ? s5.clear_way : '0);
+  assign decided_ways = s5.decided ? (s5.new_way | s5.mod_way | s5.ext_way | s5.fold_target) : '0;
+  assign changed = decided_ways | (s5.valid ? s5.clear_way : '0);
   assign scrub_only = wr_valid ? (wr_mask & ~changed) : '0;
 
   // Keep the records of the two decisions ahead
@@ -61,7 +62,7 @@ module bzd_lookup_commit_chk
   // A decision changes at most three ways, and at most one corrected way joins them
   a_changed_ways :
   assert property (@(posedge clk) disable iff (!rst_n) s5.valid |-> $countones(
-      changed
+      decided_ways
   ) <= WB_LANES - 1);
   a_one_scrub_way :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(scrub_only) <= 1);
@@ -70,14 +71,27 @@ module bzd_lookup_commit_chk
       wr_mask
   ) <= WB_LANES);
 
-  // A lookup that meets an uncorrectable way writes that way invalid and changes nothing else
-  a_clear_one_way :
+  // A lookup invalidates at most one lost body and one lost key, each written as all zeros. A
+  // recovery changes nothing else, and an invalidated key drops the corrected write-back.
+  a_clear_ways :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s5.valid |-> $onehot0(s5.clear_way) && (s5.clear_way != '0) == (s5.recover || s5.uncontained));
-  a_clear_alone :
+      s5.valid |-> $countones(s5.clear_way) == int'(s5.recover) + int'(s5.uncontained)
+      && (s5.clear_way & decided_ways) == '0);
+  a_clear_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s5.valid && s5.clear_way != '0 |-> !s5.decided && changed == s5.clear_way
-      && wr_entry[lkp_encode_way(s5.clear_way)] == '0);
+      s5.valid && s5.clear_way != '0 |-> (wr_mask & s5.clear_way) == s5.clear_way);
+  a_recover_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s5.valid && s5.recover |-> !s5.decided && (s5.clear_way & s5.victim_way) == s5.victim_way
+      && $onehot(s5.victim_way));
+  a_key_no_scrub :
+  assert property (@(posedge clk) disable iff (!rst_n) s5.valid && s5.uncontained |-> scrub_only == '0);
+
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : gen_clear
+    a_clear_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s5.valid && s5.clear_way[way] |-> wr_entry[way] == '0);
+  end
 
   c_recover_with_scrub :
   cover property (@(posedge clk) disable iff (!rst_n) s5.valid && s5.recover && scrub_only != '0);

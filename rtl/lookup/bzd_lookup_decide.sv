@@ -81,14 +81,14 @@ module bzd_lookup_decide
   logic second_need;
   logic second_spare;
   logic short;
-  logic [NUM_WAYS-1:0] ue_first;
-  logic lost_key;
-  logic recovering;
+  logic [NUM_WAYS-1:0] ue_body;
+  logic [NUM_WAYS-1:0] body_first;
+  logic [NUM_WAYS-1:0] key_first;
   logic recover_need;
   logic recover_spare;
   logic recover_short;
   logic recovers;
-  logic invalidates;
+  logic clears_key;
   logic in_recovery;
   logic park;
   bzd_wait_t park_cond;
@@ -124,7 +124,7 @@ module bzd_lookup_decide
 
   // The recovery lock covers the lost entry's block or region, which S3 matched on the key
   assign hit_recover = s5.valid && s5.recover && s4.ahead_same_set
-      && |(s5.clear_way & s4.covers);
+      && |(s5.victim_way & s4.covers);
 
   always_comb begin
     ahead_locks = '0;
@@ -236,32 +236,36 @@ module bzd_lookup_decide
   assign second_spare = lkp_credit_spare(free_count, reserved, head_pair);
   assign short = second_need && !second_spare;
 
-  // Recover the lowest uncorrectable way and decide nothing else. A lost body needs a tracker,
-  // handed over from the lookup's credits or claimed like an eviction's second tracker.
-  assign ue_first = ue & (~ue + 1'b1);
-  assign lost_key = (ue_first & ue_key) != '0;
-  assign recovering = s4.valid && ue != '0;
-  assign recover_need = recovering && !lost_key;
+  // Recover the lowest lost body and decide nothing else. The recovery tracker is handed over
+  // from the lookup's credits or claimed like an eviction's second tracker.
+  assign ue_body = ue & ~ue_key;
+  assign body_first = ue_body & (~ue_body + 1'b1);
+  assign recover_need = s4.valid && ue_body != '0;
   assign recover_spare = s4.key.credits != '0 || second_spare;
   assign recover_short = recover_need && !recover_spare;
   assign recovers = recover_need && recover_spare;
-  assign invalidates = recovering && !recover_short;
-  assign in_recovery = recovers && (ue_first & s4.covers) != '0;
+  assign in_recovery = recovers && (body_first & s4.covers) != '0;
 
-  assign park = s4.valid && (conflict || no_way || short || recovering);
+  // Invalidate the lowest lost key beside the recovery or the decision. A hard fault in both
+  // key copies comes back after every write, so the request is decided with the way locked
+  // instead of parked, and the corrected write-back is dropped to keep the record in four lanes.
+  assign key_first = ue_key & (~ue_key + 1'b1);
+  assign clears_key = s4.valid && ue_key != '0 && !recover_short;
+
+  assign park = s4.valid && (conflict || no_way || short || recover_need);
 
   always_comb begin
     park_cond = '0;
     park_cond.set = s4.key.set;
-    if (conflict) begin
-      park_cond = conflict_cond;
-    end else if (recover_short) begin
+    if (recover_short) begin
       park_cond.kind = WAIT_FREE;
+    end else if (conflict) begin
+      park_cond = conflict_cond;
     end else if (in_recovery) begin
       park_cond.kind = WAIT_TRACKER;
       park_cond.tid  = alloc_tid[0];
       park_cond.gen  = alloc_gen[0];
-    end else if (recovering) begin
+    end else if (recover_need) begin
       park_cond.kind = WAIT_NONE;
     end else if (no_way) begin
       park_cond.kind = WAIT_SET;
@@ -377,9 +381,10 @@ module bzd_lookup_decide
     s5_next.evict = evicts;
     s5_next.fold = found_victim && ch_fold;
     s5_next.recover = recovers;
-    s5_next.uncontained = invalidates && lost_key;
-    s5_next.clear_way = invalidates ? ue_first : '0;
-    if (recovers) s5_next.victim_way = ue_first;
+    s5_next.uncontained = clears_key;
+    s5_next.clear_way = (recovers ? body_first : '0) | (clears_key ? key_first : '0);
+    if (recovers) s5_next.victim_way = body_first;
+    if (clears_key) s5_next.corr = '0;
     s5_next.corr = corr;
     s5_next.lock_ways = new_way | ext_way | (keeps_block ? hit_way : '0);
     s5_next.view = view;

@@ -31,11 +31,12 @@ module bzd_lookup_flush
   logic [NUM_WAYS-1:0] candidates;
   logic [NUM_WAYS-1:0] victim_way;
   logic short;
-  logic [NUM_WAYS-1:0] ue_first;
-  logic lost_key;
-  logic recovering;
+  logic [NUM_WAYS-1:0] ue_body;
+  logic [NUM_WAYS-1:0] body_first;
+  logic [NUM_WAYS-1:0] key_first;
+  logic recover_need;
   logic recovers;
-  logic invalidates;
+  logic clears_key;
   logic evicts;
   logic [1:0] result;
 
@@ -48,7 +49,7 @@ module bzd_lookup_flush
     if (ahead_decided && s5.evict) ahead_locks = ahead_locks | s5.victim_way;
   end
 
-  // Uncorrectable ways are recovered before anything is evicted
+  // Uncorrectable ways are never evicted
   always_comb begin
     for (int way = 0; way < NUM_WAYS; way++) begin
       valid_ways[way] = view[way].key.valid && !ue[way];
@@ -62,18 +63,21 @@ module bzd_lookup_flush
   // Claim one tracker by the rule of an eviction's second tracker, so that the credits of the
   // lookups in flight stay covered
   assign short = !lkp_credit_spare(free_count, reserved, head_pair);
-  assign evicts = s4.valid && ue == '0 && candidates != '0 && !short;
+  // Recover the lowest lost body instead of evicting, then walk the set again
+  assign ue_body = ue & ~ue_key;
+  assign body_first = ue_body & (~ue_body + 1'b1);
+  assign recover_need = s4.valid && ue_body != '0;
+  assign recovers = recover_need && !short;
+  assign evicts = s4.valid && !recover_need && candidates != '0 && !short;
 
-  // Recover or invalidate the lowest uncorrectable way, then walk the set again
-  assign ue_first = ue & (~ue + 1'b1);
-  assign lost_key = (ue_first & ue_key) != '0;
-  assign recovering = s4.valid && ue != '0;
-  assign recovers = recovering && !lost_key && !short;
-  assign invalidates = recovering && (lost_key || !short);
+  // Invalidate the lowest lost key beside either. A lost key does not keep the set from being
+  // reported empty, because a hard fault would bring it back on every visit.
+  assign key_first = ue_key & (~ue_key + 1'b1);
+  assign clears_key = s4.valid && ue_key != '0 && !(recover_need && short);
 
   always_comb begin
     if (evicts) result = FLUSH_EVICTED;
-    else if (valid_ways == '0 && ue == '0) result = FLUSH_EMPTY;
+    else if (valid_ways == '0 && !recover_need) result = FLUSH_EMPTY;
     else result = FLUSH_RETRY;
   end
 
@@ -85,12 +89,12 @@ module bzd_lookup_flush
     flush_s5.key = s4.key;
     flush_s5.key.credits = CREDIT_W'(evicts || recovers);
     flush_s5.new_way = evicts ? victim_way : '0;
-    flush_s5.victim_way = evicts ? victim_way : (recovers ? ue_first : '0);
+    flush_s5.victim_way = evicts ? victim_way : (recovers ? body_first : '0);
     flush_s5.evict = evicts;
     flush_s5.recover = recovers;
-    flush_s5.uncontained = invalidates && lost_key;
-    flush_s5.clear_way = invalidates ? ue_first : '0;
-    flush_s5.corr = corr;
+    flush_s5.uncontained = clears_key;
+    flush_s5.clear_way = (recovers ? body_first : '0) | (clears_key ? key_first : '0);
+    flush_s5.corr = clears_key ? '0 : corr;
     flush_s5.view = view;
     flush_s5.plru = plru;
   end
