@@ -486,7 +486,7 @@ package bzd_lookup_board_pkg;
     function void shadow_entries(input int set, output ref_entry_t entries[$]);
       entries.delete();
       for (int way = 0; way < NUM_WAYS; way++)
-      if (shadow[set][way].key.valid)
+      if (shadow[set][way].key.valid && !(lost_key.exists(set) && lost_key[set][way]))
         entries.push_back(from_array(shadow[set][way], SET_W'(set), home, rlog, hash));
     endfunction
 
@@ -564,6 +564,10 @@ package bzd_lookup_board_pkg;
       if (key) lost_key[set][way] = 1'b1;
       else lost_body[set][way] = 1'b1;
       lost_entry[set][way] = from_array(shadow[set][way], SET_W'(set), home, rlog, hash);
+      if (key) begin
+        int index = dir.find_entry(set, lost_entry[set][way]);
+        if (index >= 0) dir.remove(set, index);
+      end
     endfunction
 
     function void compare_set(int set, string what);
@@ -620,45 +624,48 @@ package bzd_lookup_board_pkg;
     // Write record of a lookup that changes no entry of its own: at most one corrected way,
     // written back as the shadow holds it, besides the ways in `changed`
     function void check_scrub_only(lookup_sample_t s, int set, bit [NUM_WAYS-1:0] changed,
-                                   string what);
+                                   string what, int scrubs = 1);
       bit [NUM_WAYS-1:0] others = s.wr_valid ? (s.wr_mask & ~changed) : '0;
-      check($countones(others) <= 1, $sformatf("%s writes ways %b besides %b", what, s.wr_mask,
-                                               changed));
+      check($countones(others) <= scrubs, $sformatf("%s writes ways %b besides %b", what,
+                                                    s.wr_mask, changed));
       for (int way = 0; way < NUM_WAYS; way++)
       if (others[way])
         check(s.wr_entry[way] == shadow[set][way], $sformatf(
               "%s changes way %0d of set %0d", what, way, set));
     endfunction
 
-    // A lookup of a set with an uncorrectable way. It takes the lowest one and changes nothing
-    // else. A lost body needs a tracker, from the lookup's credits or spare at S4, and is
-    // recovered. A lost key is invalidated. A request or Put parks, a flush step reports retry.
+    // A lookup of a set with a lost body. It recovers the lowest lost body, invalidates the lowest
+    // lost key beside it, and changes nothing else. The recovery tracker comes from the lookup's
+    // credits or is spare at S4. Without one the lookup writes nothing. A request or Put parks,
+    // a flush step reports retry.
     function void check_lost(lookup_sample_t s, bzd_trace_t t, issue_t i, int set,
                              ref decision_t d);
-      bit [NUM_WAYS-1:0] lost = lost_ways(set);
-      bit [NUM_WAYS-1:0] first = lost & (~lost + 1'b1);
+      bit [NUM_WAYS-1:0] bodies = lost_body[set];
+      bit [NUM_WAYS-1:0] keys = lost_key.exists(set) ? lost_key[set] : '0;
+      bit [NUM_WAYS-1:0] first = bodies & (~bodies + 1'b1);
+      bit [NUM_WAYS-1:0] key_first = keys & (~keys + 1'b1);
       int way = 0;
-      bit key;
+      int key_way = -1;
       bit credit;
-      bit invalidate;
       ref_entry_t e;
       string what;
-      for (int w = NUM_WAYS - 1; w >= 0; w--) if (first[w]) way = w;
-      key = lost_key[set][way];
+      for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+        if (first[w]) way = w;
+        if (key_first[w]) key_way = w;
+      end
       credit = i.credits > 0 || spare_before;
-      invalidate = key || credit;
       e = lost_entry[set][way];
       d.lost_way = way;
       what = i.flush ? $sformatf("flush step of set %0d", set) : req_text(t.req);
       if (verbose)
-        $display("cycle %0d: %s meets uncorrectable way %0d (%s), %s", cycle, what, way,
-                 key ? "key" : "body", entry_text(e));
+        $display("cycle %0d: %s meets lost body in way %0d, %s, lost keys %b, credit %0d", cycle,
+                 what, way, entry_text(e), keys, credit);
 
       // Nothing of the decision table
       check(!t.evict && !t.fold && !t.stale && !t.demotion && !s.alloc_valid[1] &&
             !s.snp_valid[0] && !s.snp_valid[1] && !s.rsp_valid && !s.llc_valid && !s.drop_valid &&
             !s.done_valid && s.ev_lookup.lookup == '0, $sformatf(
-            "%s decides beside uncorrectable way %0d", what, way));
+            "%s decides beside a lost body in way %0d", what, way));
       if (i.flush) begin
         check(!t.parked && !s.park_valid, $sformatf("%s parks", what));
         check(s.report_valid && s.report_set == set && s.report_result == FLUSH_RETRY, $sformatf(
@@ -667,7 +674,7 @@ package bzd_lookup_board_pkg;
       end else begin
         check(t.parked && s.park_valid && s.park_req == t.req && s.park_rq_valid == t.retried &&
               (!t.retried || s.park_rq_id == i.rq_id), $sformatf(
-              "%s is not parked beside uncorrectable way %0d", what, way));
+              "%s is not parked beside a lost body in way %0d", what, way));
         d.wait_kind = s.park_wait.kind;
         d.tid = s.park_wait.tid;
         d.gen = s.park_wait.gen;
@@ -675,23 +682,20 @@ package bzd_lookup_board_pkg;
         stat_parks_by_kind[s.park_wait.kind]++;
       end
 
-      if (key) begin
-        stat_uncontained++;
-        check(t.uncontained && !t.recover && !s.alloc_valid[0] && !t.victim_region &&
-              t.victim_addr == '0 && t.victim_mask == '0, $sformatf(
-              "%s: lost key of way %0d gives uncontained %0d recover %0d tracker %0d",
-              what, way, t.uncontained, t.recover, s.alloc_valid[0]));
-      end else if (credit) begin
+      if (credit) begin
         bzd_trk_alloc_t a = s.alloc_data[0];
         bit [GROUP_BLOCKS-1:0] mask = e.region ? bzd_region_mask(e.base, rlog) :
             GROUP_BLOCKS'(1) << e.base[3:0];
+        bit [NUM_WAYS-1:0] changed = first | key_first;
         recovery_t r;
+        int index = dir.find_entry(set, e);
         stat_recover++;
-        check(t.recover && !t.uncontained && s.alloc_valid[0] && t.victim_region == e.region &&
-              t.victim_addr == e.base && t.victim_mask == mask && t.victim_owner == '0,
-              $sformatf(
-              "%s: recovery of %s shows recover %0d tracker %0d region %0d addr %h mask %h owner %0d, expected mask %h",
-              what, entry_text(e), t.recover, s.alloc_valid[0], t.victim_region,
+        if (key_way >= 0) stat_uncontained++;
+        check(t.recover && t.uncontained == (key_way >= 0) && s.alloc_valid[0] &&
+              t.victim_region == e.region && t.victim_addr == e.base && t.victim_mask == mask &&
+              t.victim_owner == '0, $sformatf(
+              "%s: recovery of %s shows recover %0d uncontained %0d tracker %0d region %0d addr %h mask %h owner %0d, expected mask %h",
+              what, entry_text(e), t.recover, t.uncontained, s.alloc_valid[0], t.victim_region,
               t.victim_addr, t.victim_mask, t.victim_owner, mask));
         check(a.kind == TRK_RECOVER && a.addr == e.base && a.region_lock == e.region &&
               a.rlog == rlog && a.set == SET_W'(set) && a.way_mask == '0 && a.requester == '0 &&
@@ -701,6 +705,8 @@ package bzd_lookup_board_pkg;
               what, a.kind, a.addr, a.region_lock, a.rlog, a.set, a.way_mask, a.requester,
               a.follow, a.expect_compack, a.pending_cores, a.pending_blocks, a.count, e.base,
               e.region));
+        d.recover = 1;
+        d.uncontained = key_way >= 0;
         d.victim = e.base;
         d.recover_tid = int'(s.alloc_tid[0]);
         d.recover_gen = s.alloc_gen[0];
@@ -717,38 +723,57 @@ package bzd_lookup_board_pkg;
           check(s.park_wait.kind == WAIT_TRACKER, $sformatf(
                 "%s inside the recovered %s parks with wait kind %0d", what, entry_text(e),
                 s.park_wait.kind));
+
+        // The record invalidates both ways, with no corrected write-back beside a lost key
+        for (int w = 0; w < NUM_WAYS; w++)
+        if (changed[w])
+          check(s.wr_valid && s.wr_mask[w] && s.wr_entry[w] == '0, $sformatf(
+                "%s does not invalidate way %0d", what, w));
+        lost_body[set][way] = 1'b0;
+        if (key_way >= 0) lost_key[set][key_way] = 1'b0;
+        cleared_now_set = set;
+        cleared_now = changed;
+        if (index >= 0) dir.remove(set, index);
+        if (key_way >= 0) check_scrub_only(s, set, changed, what, 0);
+        else check_scrub_only(s, set, changed, what, 1);
       end else begin
         stat_recover_short++;
         check(!t.recover && !t.uncontained && !s.alloc_valid[0], $sformatf(
               "%s recovers way %0d with no tracker spare", what, way));
         if (!i.flush)
-          check(s.park_wait.kind != WAIT_NONE, $sformatf(
-                "%s parks on nothing with no tracker spare for the recovery", what));
-      end
-
-      // The record invalidates the way, or leaves it when no tracker was spare
-      if (invalidate) begin
-        int index = dir.find_entry(set, e);
-        check(s.wr_valid && s.wr_mask[way] && s.wr_entry[way] == '0, $sformatf(
-              "%s does not invalidate way %0d", what, way));
-        lost_body[set][way] = 1'b0;
-        lost_key[set][way] = 1'b0;
-        cleared_now_set = set;
-        cleared_now = first;
-        if (index >= 0) dir.remove(set, index);
-        check_scrub_only(s, set, first, what);
-      end else begin
-        check(!(s.wr_valid && s.wr_mask[way]), $sformatf(
-              "%s writes way %0d with no tracker spare for the recovery", what, way));
-        check_scrub_only(s, set, '0, what);
+          check(s.park_wait.kind == WAIT_FREE, $sformatf(
+                "%s parks with wait kind %0d with no tracker spare for the recovery", what,
+                s.park_wait.kind));
+        check(!(s.wr_valid && (s.wr_mask & (first | key_first)) != '0), $sformatf(
+              "%s writes a lost way with no tracker spare for the recovery", what));
+        check_scrub_only(s, set, '0, what, 1);
       end
       apply_write_record(s, set);
       compare_set(set, what);
     endfunction
 
+    // A lookup of a set with a lost key and no lost body invalidates the lowest lost key and is
+    // otherwise decided, parked or stepped as if the way were locked. It writes back no
+    // corrected way.
+    function int clear_lost_key(lookup_sample_t s, bzd_trace_t t, int set, string what);
+      bit [NUM_WAYS-1:0] keys = lost_key[set];
+      bit [NUM_WAYS-1:0] first = keys & (~keys + 1'b1);
+      int way = 0;
+      for (int w = NUM_WAYS - 1; w >= 0; w--) if (first[w]) way = w;
+      stat_uncontained++;
+      check(t.uncontained && !t.recover && s.wr_valid && s.wr_mask[way] && s.wr_entry[way] == '0,
+            $sformatf("%s: lost key of way %0d gives uncontained %0d recover %0d, way written %0d",
+                      what, way, t.uncontained, t.recover, s.wr_mask[way]));
+      lost_key[set][way] = 1'b0;
+      cleared_now_set = set;
+      cleared_now = first;
+      return way;
+    endfunction
+
     // A flush step of a set with no uncorrectable way: the lowest valid way that no tracker
     // locks is evicted when a tracker is spare
-    function void check_flush(lookup_sample_t s, bzd_trace_t t, int set, ref decision_t d);
+    function void check_flush(lookup_sample_t s, bzd_trace_t t, int set,
+                              bit [NUM_WAYS-1:0] keys, ref decision_t d);
       bit [NUM_WAYS-1:0] valid = '0;
       bit [NUM_WAYS-1:0] open = '0;
       bit [NUM_WAYS-1:0] first;
@@ -757,7 +782,7 @@ package bzd_lookup_board_pkg;
       string what = $sformatf("flush step of set %0d", set);
       stat_flush_steps++;
       for (int way = 0; way < NUM_WAYS; way++) begin
-        valid[way] = shadow[set][way].key.valid;
+        valid[way] = shadow[set][way].key.valid && !keys[way];
         open[way] = valid[way] && !stub.locked_between(set, way, cycle - 3, cycle);
       end
       first = open & (~open + 1'b1);
@@ -798,7 +823,8 @@ package bzd_lookup_board_pkg;
           if (index >= 0) dir.remove(set, index);
           check(s.wr_mask[way] && s.wr_entry[way] == '0, $sformatf(
                 "%s does not write way %0d invalid", what, way));
-          check_scrub_only(s, set, NUM_WAYS'(1) << way, what);
+          check_scrub_only(s, set, (NUM_WAYS'(1) << way) | (keys & (~keys + 1'b1)), what,
+                           (keys == '0) ? 1 : 0);
         end
       end else begin
         check(!s.alloc_valid[0] && !s.snp_valid[1], $sformatf("%s allocates without evicting",
@@ -807,7 +833,7 @@ package bzd_lookup_board_pkg;
               "%s reports %0d with valid ways %b", what, s.report_result, valid));
         check(open == '0 || !spare_before, $sformatf(
               "%s evicts nothing with open ways %b and a tracker spare", what, open));
-        check_scrub_only(s, set, '0, what);
+        check_scrub_only(s, set, keys & (~keys + 1'b1), what, (keys == '0) ? 1 : 0);
       end
       apply_write_record(s, set);
       compare_set(set, what);
@@ -818,6 +844,7 @@ package bzd_lookup_board_pkg;
       issue_t i;
       int set;
       decision_t d;
+      bit [NUM_WAYS-1:0] keys;
 
       // Every lookup reaches S5 four cycles after it issued
       while (issued.size() > 0 && issued[0].cycle < cycle - 4) begin
@@ -873,17 +900,25 @@ package bzd_lookup_board_pkg;
         if (seen != '0) expected_uncorrectable++;
       end
 
-      // The lowest uncorrectable way of the set is taken before anything else
-      if (lost_ways(set) != '0) begin
+      // A lost body is recovered before anything else
+      if (lost_body.exists(set) && lost_body[set] != '0) begin
         check_lost(s, t, i, set, d);
         decisions.push_back(d);
         return;
       end
-      check(!t.recover && !t.uncontained, $sformatf(
-            "trace shows recover %0d uncontained %0d in set %0d with no uncorrectable way",
-            t.recover, t.uncontained, set));
+
+      // A lost key is invalidated beside the lookup's own work
+      keys = lost_key.exists(set) ? lost_key[set] : '0;
+      if (keys != '0) begin
+        d.lost_way = clear_lost_key(s, t, set, i.flush ? "flush step" : req_text(t.req));
+        d.uncontained = 1;
+      end else begin
+        check(!t.uncontained, $sformatf("trace shows uncontained in set %0d with no lost key",
+                                        set));
+      end
+      check(!t.recover, $sformatf("trace shows recover in set %0d with no lost body", set));
       if (i.flush) begin
-        check_flush(s, t, set, d);
+        check_flush(s, t, set, keys, d);
         decisions.push_back(d);
         return;
       end

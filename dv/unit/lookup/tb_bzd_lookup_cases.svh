@@ -782,10 +782,12 @@ endtask
 
 // Several uncorrectable ways in one set, taken lowest first by lookups `gap` cycles apart.
 // Lookups one and two cycles behind see the ways of the lookups ahead as invalid and clean.
+// A lost key is invalidated beside the first recovery.
 task automatic case_lost_many(bit [SET_W-1:0] set, int gap, int lost_count, bit with_key);
   bzd_req_t puts[$];
   int ways[$];
   int start;
+  int bodies = lost_count - int'(with_key);
   fill_set(set, 0, lost_count + 2, 20);
   for (int k = lost_count + 1; k >= 2; k--) begin
     int index = board.dir.find_region_owner(set, block_addr(set, k, 0), 7'(20 + k));
@@ -803,10 +805,11 @@ task automatic case_lost_many(bit [SET_W-1:0] set, int gap, int lost_count, bit 
     check(issue_cycle_of.exists(puts[k]) && issue_cycle_of[puts[k]] == start + gap * k,
           $sformatf("lost ways at gap %0d: Put %0d did not issue in cycle %0d", gap, k,
                     start + gap * k));
-    if (k < lost_count) begin
-      check(d.cycle >= 0 && d.parked && (d.recover || d.uncontained) && d.wait_kind == WAIT_NONE,
-            $sformatf("lost ways at gap %0d: Put %0d parked %0d recover %0d wait %0d", gap, k,
-                      d.parked, d.recover, d.wait_kind));
+    if (k < bodies) begin
+      check(d.cycle >= 0 && d.parked && d.recover && d.wait_kind == WAIT_NONE &&
+            d.uncontained == (with_key && k == 0), $sformatf(
+            "lost ways at gap %0d: Put %0d parked %0d recover %0d uncontained %0d wait %0d", gap,
+            k, d.parked, d.recover, d.uncontained, d.wait_kind));
       ways.push_back(d.lost_way);
       if (k > 0)
         check(d.lost_way > ways[k-1], $sformatf(
@@ -822,8 +825,8 @@ task automatic case_lost_many(bit [SET_W-1:0] set, int gap, int lost_count, bit 
   end
   check(board.lost_ways(set) == '0, $sformatf("lost ways at gap %0d: ways %b left", gap,
                                               board.lost_ways(set)));
-  $display("cycle %0d: %0d lost ways of set %0d taken at gap %0d in ways %p", cycle, lost_count,
-           set, gap, ways);
+  $display("cycle %0d: %0d lost ways of set %0d taken at gap %0d, bodies in ways %p", cycle,
+           lost_count, set, gap, ways);
 endtask
 
 // With every tracker in use, a Put that meets a lost body leaves the way and parks on free
@@ -862,25 +865,83 @@ task automatic case_lost_no_spare(bit [SET_W-1:0] set);
            first.cycle, recovery.cycle);
 endtask
 
-// Both key copies lost: the way is invalidated, nothing is allocated, and the request parks
+// Flip two bits of each key copy of one way, as a hard fault that a write does not clear
+task automatic flip_key(bit [SET_W-1:0] set, int way);
+  bit [7:0] row = set[9:2];
+  int bits[4] = '{KEY_A_LSB + 1, KEY_A_LSB + 2, KEY_B_LSB + 1, KEY_B_LSB + 2};
+  while (arr.wb_free[0] != WB_CNT_W'(WB_DEPTH)) @(negedge clk);
+  inject_way = way;
+  inject_bank = int'(set[1:0] ^ row[1:0] ^ row[3:2] ^ row[5:4] ^ row[7:6]);
+  inject_row = int'(row);
+  foreach (bits[k]) begin
+    inject_bit = bits[k];
+    ->inject_now;
+    #1;
+  end
+  board.mark_lost(set, way, 1'b1);
+endtask
+
+// Both key copies lost: the request that meets it invalidates the way, allocates nothing for
+// it, and is decided in the same lookup with the way locked. A hard fault brings the error back
+// after every write, and every request of the set is still decided at its first lookup.
 task automatic case_lost_key(bit [SET_W-1:0] set);
   ref_entry_t block;
   ref_entry_t region_e;
   bzd_req_t r = make_req(OP_GETS, 12, block_addr(set, 0, 0));
   decision_t first;
+  int way;
   build_lost_set(set, block, region_e);
   lose_entry(set, block, 1'b1);
+  way = inject_way;
   send(r);
   settle();
   first = first_decision_of(r);
-  check(first.cycle >= 0 && first.parked && first.uncontained && !first.recover &&
-        first.wait_kind == WAIT_NONE, $sformatf(
-        "lost key: the request parked %0d uncontained %0d recover %0d wait %0d", first.parked,
-        first.uncontained, first.recover, first.wait_kind));
-  check(last_decision_of(r).cycle > first.cycle && !last_decision_of(r).parked,
-        "lost key: the request was never decided");
+  check(first.cycle >= 0 && !first.parked && first.uncontained && !first.recover &&
+        first.lost_way == way, $sformatf(
+        "lost key: the request parked %0d uncontained %0d recover %0d way %0d", first.parked,
+        first.uncontained, first.recover, first.lost_way));
   check(board.dir.find_region_owner(set, r.addr, 7'd12) >= 0,
-        "lost key: the request did not miss after the invalidation");
+        "lost key: the request did not miss beside the invalidation");
+  for (int k = 0; k < 3; k++) begin
+    bzd_req_t next = make_req(OP_GETS, 30 + k, block_addr(set, 5 + k, 0));
+    flip_key(set, way);
+    send(next);
+    settle();
+    first = first_decision_of(next);
+    check(first.cycle >= 0 && !first.parked && first.uncontained && first.lost_way == way,
+          $sformatf("hard key fault: request %0d parked %0d uncontained %0d way %0d", k,
+                    first.parked, first.uncontained, first.lost_way));
+  end
+  $display("cycle %0d: lost key and a hard key fault in way %0d of set %0d decided in place",
+           cycle, way, set);
+endtask
+
+// A lookup recovers a region entry, and a PutM or GetS of another block of that region follows
+// it by `gap` cycles. The follower must wait for the recovery, whose lock it matches on the
+// recovered region and not on the block that the recovering lookup asked for.
+task automatic case_lost_behind(bit [SET_W-1:0] set, int gap, bit put);
+  ref_entry_t block;
+  ref_entry_t region_e;
+  bzd_req_t first = make_req(OP_PUTS, 91, block_addr(set, 5, 0));
+  bzd_req_t second = put ? make_req(OP_PUTM, 4, block_addr(set, 1, 1)) :
+                           make_req(OP_GETS, 7, block_addr(set, 1, 0));
+  decision_t d1;
+  decision_t d2;
+  string what = $sformatf("%s %0d cycles behind a recovery", put ? "PutM" : "GetS", gap);
+  build_lost_set(set, block, region_e);
+  lose_entry(set, region_e, 1'b0);
+  send_pair(first, second, gap, what);
+  settle();
+  d1 = first_decision_of(first);
+  d2 = first_decision_of(second);
+  check(d1.cycle >= 0 && d1.recover && d1.victim == region_e.base, $sformatf(
+        "%s: the first lookup did not recover %s", what, entry_text(region_e)));
+  check(d2.cycle >= 0 && d2.parked && !d2.recover && d2.wait_kind == WAIT_TRACKER &&
+        d2.tid == d1.recover_tid && d2.gen == d1.recover_gen, $sformatf(
+        "%s: parked %0d wait %0d on %0d generation %0d, expected a wait on tracker %0d generation %0d",
+        what, d2.parked, d2.wait_kind, d2.tid, d2.gen, d1.recover_tid, d1.recover_gen));
+  check(last_decision_of(second).cycle > d2.cycle && !last_decision_of(second).parked,
+        $sformatf("%s: never decided", what));
 endtask
 
 // A lost body in a region entry that a request tracker has locked by extending it. The next
@@ -933,6 +994,11 @@ task automatic run_recover();
   case_lost_no_spare(SET_W'(907));
   case_lost_key(SET_W'(908));
   case_lost_locked(SET_W'(909));
+  $display("cycle %0d: requests one to four cycles behind a recovery", cycle);
+  for (int gap = 1; gap <= 4; gap++) begin
+    case_lost_behind(SET_W'(908 + 2 * gap), gap, 1'b1);
+    case_lost_behind(SET_W'(909 + 2 * gap), gap, 1'b0);
+  end
 endtask
 
 // Stop request in and walk every set. The walk recovers or invalidates the lost ways that it
@@ -943,6 +1009,7 @@ task automatic run_flush_walk();
   int waited = 0;
   int flush_recoveries = 0;
   int left = 0;
+  int keys_before;
   build_lost_set(SET_W'(920), block, region_e);
   lose_entry(SET_W'(920), block, 1'b0);
   lose_entry(SET_W'(920), region_e, 1'b0);
@@ -950,6 +1017,7 @@ task automatic run_flush_walk();
   lose_entry(SET_W'(921), block, 1'b1);
   lose_entry(SET_W'(921), region_e, 1'b0);
   settle();
+  keys_before = board.stat_uncontained;
   $display("cycle %0d: flush walk over %0d lost ways", cycle,
            $countones(board.lost_ways(920)) + $countones(board.lost_ways(921)));
   ctl.req_stop = 1'b1;
@@ -970,6 +1038,8 @@ task automatic run_flush_walk();
            cycle, waited, flush_recoveries, left);
   check(flush_recoveries == 3, $sformatf("flush steps recovered %0d entries, expected 3",
                                          flush_recoveries));
+  check(board.stat_uncontained == keys_before + 1, $sformatf(
+        "the flush walk invalidated %0d lost keys, expected 1", board.stat_uncontained - keys_before));
   check(left == 0 && board.lost_ways(920) == '0 && board.lost_ways(921) == '0,
         "the flush walk left entries or lost ways");
   dump_compare("after the flush walk");
