@@ -79,12 +79,15 @@ and sends no message of its own. The eviction's Inv or BackInv goes out as
 for any victim, and a region victim goes to the pacer. The decision counts no
 lookup.
 
-When the bypassed view holds an uncorrectable way, the step evicts nothing.
-It recovers or invalidates the lowest such way exactly as a request does (see
-Uncorrectable ways) and reports retry, so that the walk visits the set again.
-It also reports retry when it finds no spare credit for the recovery tracker,
-and then leaves the way in place. The recovery tracker takes slot 0, as the
-eviction tracker of a step does.
+When the bypassed view holds a lost body, the step evicts nothing. It
+recovers the lowest lost body exactly as a request does (see Uncorrectable
+ways) and reports retry, so that the walk visits the set again. It also reports
+retry when it finds no spare credit for the recovery tracker, and then writes
+nothing. The recovery tracker takes slot 0, as the eviction tracker of a step
+does. A lost key never stops the step. The step invalidates the lowest lost
+key beside its eviction, and it reports the set as empty when every other way
+is invalid or has a lost key, because a hard fault in the key would otherwise
+keep the walk on that set forever.
 
 The outcome (evicted, empty or retry) is registered and reported to the walk
 in ``bzd_evict`` one cycle after S4. ``ctl.pipe_empty`` is high when no lookup
@@ -198,11 +201,11 @@ allocations to the same set. A park holds back only new requests. A retried
 lookup is older than any request that parks ahead of it, and its own search
 already reports older retry entries.
 
-At S4 a request lookup parks on the first of: a block lock, a region lock or an older
-retry entry from the search, a captured match, a match with the decision in S5,
-no spare credit for a recovery tracker (``WAIT_FREE``), the lookup's own
-recovery (see Uncorrectable ways), no way for a new entry (``WAIT_SET``), and no
-spare credit for an eviction tracker (``WAIT_FREE``).
+At S4 a request lookup parks on the first of: no spare credit for a recovery
+tracker (``WAIT_FREE``), a block lock, a region lock or an older retry entry
+from the search, a captured match, a match with the decision in S5, the
+lookup's own recovery (see Uncorrectable ways), no way for a new entry
+(``WAIT_SET``), and no spare credit for an eviction tracker (``WAIT_FREE``).
 
 A recovery in S5 is matched at S4 on ``covers`` instead of the compare
 results, because S3 clears the compare results of an uncorrectable way.
@@ -266,76 +269,89 @@ lookups in flight from the issue handshakes alone and asserts the following:
   parks, allocations, messages and events of S5,
 * a flush step issues only when no retry entry or request is offered, and at
   S5 it never parks, counts no lookup, sends nothing of its own and allocates
-  only an eviction tracker, in slot 0,
+  only an eviction or recovery tracker, in slot 0,
 * the messages and write records pushed at S5 never exceed the free counts
   sampled at issue, less the pushes of the older lookups,
-* a lookup that meets an uncorrectable way parks (a flush step does not),
-  decides and sends nothing, and allocates only the recovery tracker, in slot 0,
-  with ``vic.bl_commit`` and ``vic.bl_recover`` set, and a key error allocates
-  nothing.
+* a lookup that recovers a lost body parks (a flush step does not), decides
+  and sends nothing, and allocates only the recovery tracker, in slot 0, with
+  ``vic.bl_commit`` and ``vic.bl_recover`` set, and the trace's victim fields
+  name the tracker's address and BackInv mask.
 
 ``bzd_lookup_commit_chk.sv`` is also bound to ``bzd_lookup``. It asserts that a
 write record never writes back a corrected way that a record of the two cycles
 before wrote for the same set, that a decision changes at most three ways and
 writes back at most one, that a record fits the four lanes of the write
-buffer, and that a recovery or invalidation writes exactly its one way, as all
-zeros, beside at most one write-back.
+buffer, and that a lookup invalidates at most one lost body and one lost key,
+writes them as all zeros, decides nothing beside a recovery and writes back no
+corrected way beside an invalidated key.
 
 Uncorrectable ways
 ------------------
 
-S3 marks a way as uncorrectable when the array reports ``ECC_UE_BODY`` or
-``ECC_UE_KEY`` for it and the record of the decision in S5 does not rewrite
-it. S3 clears the compare results of such a way, so it never matches, and S4
-treats it as locked, so it is never a victim or a fold target. S3 also matches
-the lookup's block against the key of every way alone (``covers``), which still
-names the block or region of an entry whose body is lost.
+S3 marks a way as uncorrectable when the array reports ``ECC_UE_BODY`` (a lost
+body) or ``ECC_UE_KEY`` (a lost key) for it and the record of the decision in
+S5 does not rewrite it. S3 clears the compare results of such a way, so it
+never matches, and S4 treats it as locked, so it is never a new way, a victim
+or a fold target. S3 also matches the lookup's block against the key of every
+way alone (``covers``), which still names the block or region of an entry whose
+body is lost.
 
-A lookup whose bypassed view at S4 holds an uncorrectable way takes the lowest
-such way, whichever its kind, and changes nothing else. It sends no message of
-the decision table, counts no lookup and writes no pseudo-LRU state. Its write
-record holds that way, written as all zeros, and at most the usual corrected
-write-back, so it needs two of the four lanes.
-
-* A lost body (``ECC_UE_BODY``) is recovered. The lookup allocates the recovery
-  tracker in slot 0 and drives the entry as read on ``vic.bl_victim``, with the
-  tracker's id and generation, ``vic.bl_recover`` and ``vic.bl_commit``.
-  ``bzd_evict`` builds the tracker (``TRK_RECOVER``) from the entry and passes
-  it to the pacer, which sends the BackInvs to every core.
-* A lost key (``ECC_UE_KEY``) is only invalidated. Nothing is allocated and no
-  message is sent, because the address is unknown.
-
-A request or Put is parked. It waits on the recovery tracker when ``covers``
-shows its block inside the lost entry's block or region. Otherwise it waits on
-its own conflict if it has one, and on nothing (``WAIT_NONE``) if it has none,
-so it re-issues at once and is decided on the repaired set. A flush step is
-not parked (see Flush steps).
+A lookup whose bypassed view at S4 holds a lost body recovers the lowest one
+and decides nothing else. It allocates the recovery tracker in slot 0 and
+drives the entry as read on ``vic.bl_victim``, with the tracker's id and
+generation, ``vic.bl_recover`` and ``vic.bl_commit``. ``bzd_evict`` builds the
+tracker (``TRK_RECOVER``) from the entry and passes it to the pacer, which
+sends the BackInvs to every core. The lookup sends no message of the decision
+table, counts no lookup and writes no pseudo-LRU state. A request or Put is
+parked. It waits on the recovery tracker when ``covers`` shows its block inside
+the lost entry's block or region. Otherwise it waits on its own conflict if it
+has one, and on nothing (``WAIT_NONE``) if it has none, so it re-issues at once
+and is decided on the repaired set.
 
 The recovery tracker is one tracker claimed at S4. A request hands over the
 credit that it took at S1. A Put claims one by ``lkp_credit_spare``. When none
-is spare, the lookup leaves the way in place and parks with ``WAIT_FREE``, so
-it returns with two credits.
+is spare, the lookup writes nothing and parks with ``WAIT_FREE``, even when it
+also meets a lock, so that it returns with two credits and one of them is
+certain to be free for the recovery.
 
-Younger lookups see the invalidated way as invalid and clean through the normal
-bypass, so the lookups one and two cycles behind do not recover it again, and
-the next uncorrectable way of the set is taken by the next lookup. The recovery
+A lost key cannot be recovered, because the address of the entry is unknown.
+The lookup that meets one invalidates the lowest lost key, beside its recovery
+if it has one, and otherwise beside its own decision. A request or Put with no
+lost body in its set is therefore decided in the same lookup, with every lost
+key treated as locked. It is not parked, because a hard fault in both key
+copies returns after every write and would send the request round the retry
+queue forever. The trace shows ``uncontained``, and nothing is allocated for the
+key.
+
+The write record holds the invalidated ways, written as all zeros. A recovery
+writes its lost body, at most one lost key and at most one corrected way. A
+decision that invalidates a lost key writes at most its three changed ways and
+that key, and its corrected write-back is dropped to stay within the four
+lanes. The array offers the corrected way again to a later lookup.
+
+Younger lookups see the invalidated ways as invalid and clean through the
+normal bypass, so the lookups one and two cycles behind do not take them again,
+and the next lost body of the set is taken by the next lookup. The recovery
 tracker is broadcast from S5 like an eviction tracker, with the lost entry's
-tag, so that younger lookups on its block or region park on it. It does not
-lock the way (its way mask is zero), so a younger miss can take the way at once.
+tag, so that a younger lookup on any block of its block or region parks on it,
+whatever block the recovering lookup asked for. At S4 the match uses ``covers``
+of the recovered way. A recovery does not lock the way (the tracker's way mask
+is zero), so a younger miss can take the way at once.
 
 The decision trace shows a recovery and an invalidation as follows.
 
 ====================================== =========================== ===========================
 Field                                  Recovery                    Invalidation of a lost key
 ====================================== =========================== ===========================
-``recover``                            1                           0
-``uncontained``                        0                           1
-``parked``                             1, or 0 for a flush step    1, or 0 for a flush step
-``victim_region``                      format of the entry         0
-``victim_addr``                        address of the tracker      0
+``recover``                            1                           0, or 1 beside a recovery
+``uncontained``                        1 when it also invalidates  1
+                                       a lost key
+``parked``                             1, or 0 for a flush step    as decided
+``victim_region``                      format of the entry         as decided
+``victim_addr``                        address of the tracker      as decided
                                        (first block of a region)
-``victim_mask``                        mask of the BackInvs        0
-``victim_owner``, ``evict``, ``fold``  0                           0
+``victim_mask``                        mask of the BackInvs        as decided
+``victim_owner``, ``evict``, ``fold``  0                           as decided
 ====================================== =========================== ===========================
 
 Limits
