@@ -257,9 +257,7 @@ module bzd_lookup_decide
   always_comb begin
     park_cond = '0;
     park_cond.set = s4.key.set;
-    if (recover_short) begin
-      park_cond.kind = WAIT_FREE;
-    end else if (conflict) begin
+    if (conflict) begin
       park_cond = conflict_cond;
     end else if (in_recovery) begin
       park_cond.kind = WAIT_TRACKER;
@@ -270,6 +268,14 @@ module bzd_lookup_decide
     end else if (no_way) begin
       park_cond.kind = WAIT_SET;
     end else begin
+      park_cond.kind = WAIT_FREE;
+    end
+
+    // Short of a recovery tracker, wait for free trackers even beside a lock, so that the
+    // retry brings two credits
+    if (recover_short) begin
+      park_cond = '0;
+      park_cond.set  = s4.key.set;
       park_cond.kind = WAIT_FREE;
     end
   end
