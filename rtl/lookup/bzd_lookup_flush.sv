@@ -63,6 +63,7 @@ module bzd_lookup_flush
   // Claim one tracker by the rule of an eviction's second tracker, so that the credits of the
   // lookups in flight stay covered
   assign short = !lkp_credit_spare(free_count, reserved, head_pair);
+
   // Recover the lowest lost body instead of evicting, then walk the set again
   assign ue_body = ue & ~ue_key;
   assign body_first = ue_body & (~ue_body + 1'b1);

@@ -893,6 +893,9 @@ task automatic case_lost_key(bit [SET_W-1:0] set);
   build_lost_set(set, block, region_e);
   lose_entry(set, block, 1'b1);
   way = inject_way;
+
+  // A corrected way beside the lost key waits for a later lookup, so the record fits
+  flip_entry(set, region_e);
   send(r);
   settle();
   first = first_decision_of(r);
@@ -902,6 +905,10 @@ task automatic case_lost_key(bit [SET_W-1:0] set);
         first.uncontained, first.recover, first.lost_way));
   check(board.dir.find_region_owner(set, r.addr, 7'd12) >= 0,
         "lost key: the request did not miss beside the invalidation");
+
+  // A stale Put of the clean set writes the corrected way back
+  send(make_req(OP_PUTS, 92, block_addr(set, 9, 0)));
+  settle();
   for (int k = 0; k < 3; k++) begin
     bzd_req_t next = make_req(OP_GETS, 30 + k, block_addr(set, 5 + k, 0));
     flip_key(set, way);
