@@ -318,10 +318,10 @@ A lost key cannot be recovered, because the address of the entry is unknown.
 The lookup that meets one invalidates the lowest lost key, beside its recovery
 if it has one, and otherwise beside its own decision. A request or Put with no
 lost body in its set is therefore decided in the same lookup, with every lost
-key treated as locked. It is not parked, because a hard fault in both key
-copies returns after every write and would send the request round the retry
-queue forever. The trace shows ``uncontained``, and nothing is allocated for the
-key.
+key treated as locked, or parked only for a reason of its own. The lost key is
+no reason to park, because a hard fault in both key copies returns after every
+write and would send the request round the retry queue forever. The trace
+shows ``uncontained``, and nothing is allocated for the key.
 
 The write record holds the invalidated ways, written as all zeros. A recovery
 writes its lost body, at most one lost key and at most one corrected way. A
