@@ -324,10 +324,10 @@ write and would send the request round the retry queue forever. The trace
 shows ``uncontained``, and nothing is allocated for the key.
 
 The write record holds the invalidated ways, written as all zeros. A recovery
-writes its lost body, at most one lost key and at most one corrected way. A
+writes its lost body and either one lost key or at most one corrected way. A
 decision that invalidates a lost key writes at most its three changed ways and
-that key, and its corrected write-back is dropped to stay within the four
-lanes. The array offers the corrected way again to a later lookup.
+that key. Its corrected write-back is dropped to stay within the four lanes,
+and the array offers the corrected way again to a later lookup.
 
 Younger lookups see the invalidated ways as invalid and clean through the
 normal bypass, so the lookups one and two cycles behind do not take them again,
