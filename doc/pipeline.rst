@@ -360,3 +360,8 @@ Limits
 The pipeline assumes that the retry-queue search of a retried lookup reports
 every older entry for the block or region, including entries that are in the
 pipeline at the time.
+
+A flush step invalidates one lost key per visit and reports a set whose other
+ways are invalid or have lost keys as empty. When a set holds several lost
+keys, the others stay in the array across the mode change and are invalidated
+by later lookups, each of which counts the error again.
