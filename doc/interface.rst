@@ -545,7 +545,8 @@ issued three or more cycles before it applied. The records of the two lookups
 issued one and two cycles before it are still on their way, so a way that they
 rewrite reads with its old error and is counted again.
 
-A lookup writes back one corrected way, chosen as follows. The slice keeps a
+A lookup that invalidates no lost key writes back one corrected way, chosen as
+follows. The slice keeps a
 scrub start of 4 bits, which is 0 after reset. The lookup takes the first way
 with a correctable error at or above the start, wrapping past way 15, and the
 start then becomes the way after it. The start advances on every lookup that
@@ -565,13 +566,19 @@ rewrites at most four ways, and at most one for each lookup of the set issued
 before the last of those ways is rewritten.
 
 When both key copies are uncorrectable, the address of the entry is lost. The
-first lookup of the set that sees it invalidates the way and changes nothing
-else, and its request waits in the retry queue as above. No message is sent,
-since no core can be told, so the blocks that the entry tracked stay in the
-caches untracked. The error is logged as uncontained (type 12), and you must
-treat it as a loss of coherence at an unknown address. When a set holds both
-kinds of error, the lowest uncorrectable way is taken first, whichever its
-kind.
+first lookup of the set that sees it invalidates the way, and it decides its
+own request or Put beside the invalidation as usual, with that way counted as
+locked. That lookup writes back no corrected way. No message is sent, since no
+core can be told, so the blocks that the entry tracked stay in the caches
+untracked. The error is logged as uncontained (type 12), and you must treat it
+as a loss of coherence at an unknown address. Because the lookup is decided, a
+word with a hard fault in both key copies does not stop its set. When a set
+holds both kinds of error, the lookup recovers the lowest lost body and
+invalidates the lowest lost key in the same record, and its request waits as
+for a recovery. A flush step invalidates lost keys in the same way and treats
+a set as empty once every way that it could evict is invalid or holds a lost
+key, so lost keys can outlast a mode change and are invalidated by later
+lookups.
 
 Registers
 ---------
