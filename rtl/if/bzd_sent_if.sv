@@ -1,4 +1,4 @@
-// Invalidations sent on snoop out, reported to the trackers
+// Snoops sent on snoop out, reported to the trackers
 
 interface bzd_sent_if;
   import bzd_pkg::*;

@@ -72,7 +72,7 @@ module bzd_protocol
   logic [SNP_SOURCES-1:0] snp_src_pop;
   logic snp_dir_inv;
   // verilator lint_off UNUSEDSIGNAL
-  // The sent report reads only the invalidation fields of the flit.
+  // The sent report reads only the tracker, target and mask fields of the flit.
   bzd_hdr_t snp_out_header;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -159,14 +159,14 @@ module bzd_protocol
       .dir_inv_sent(snp_dir_inv)
   );
 
-  // Report every Inv and BackInv that has left on snoop out to the trackers. An eviction or
-  // recovery tracker accepts a core's answer only once this report has arrived.
+  // Report every snoop that has left on snoop out to the trackers. A tracker accepts a
+  // core's answer only once this report has arrived. Every message on this port is a
+  // one-flit snoop, so each valid flit is reported.
   assign snp_out_header = bzd_hdr_t'(snp_out_flit);
 
   always_ff @(posedge clk) begin
     if (!rst_n) sent.valid <= 1'b0;
-    else sent.valid <= snp_out_valid &&
-        ((snp_out_header.opcode == OP_BACKINV) || (snp_out_header.opcode == OP_INV));
+    else sent.valid <= snp_out_valid;
   end
 
   always_ff @(posedge clk) begin

@@ -34,7 +34,7 @@ module bzd_tracker_chk
     input logic [TRK_W-1:0] update_tid,
     input logic             update_count,
 
-    // Invalidations sent on snoop out
+    // Snoops sent on snoop out
     input logic                    sent_valid,
     input logic [       TRK_W-1:0] sent_tracker,
     input logic [       GEN_W-1:0] sent_gen,
@@ -64,7 +64,7 @@ module bzd_tracker_chk
   logic [GROUP_BLOCKS-1:0] reported      [NUM_TRACKERS];
   logic [   NUM_CORES-1:0] reported_cores[NUM_TRACKERS];
   logic                    region_wbdata;
-  logic                    core_wbdata;
+  logic                    core_data;
   logic                    ack_live;
   logic                    ack_awaited;
   logic [NUM_TRACKERS-1:0] follow_fire;
@@ -191,7 +191,7 @@ module bzd_tracker_chk
       region_last         <= (trk[i].kind == TRK_EVICT_REGION);
       pending_cores_last  <= trk[i].pending_cores;
       reported_cores_last <= reported_cores[i];
-      gated_last          <= (trk[i].kind == TRK_EVICT_BLOCK) || (trk[i].kind == TRK_RECOVER);
+      gated_last          <= (trk[i].kind != TRK_EVICT_REGION);
       owed_last           <= owed;
       count_last          <= count;
       decrement_last      <= decrement;
@@ -207,7 +207,7 @@ module bzd_tracker_chk
       end
     end
 
-    // Remember the invalidations reported for this allocation, by block and by core
+    // Remember the snoops reported for this allocation, by block and by core
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         reported[i] <= '0;
@@ -268,7 +268,7 @@ module bzd_tracker_chk
         active_last && active[i] && region_last |->
         (pending_blocks_last & ~trk[i].pending_blocks & ~reported_last) == '0);
 
-    // A block victim or recovery releases a core only after that core's snoop has left
+    // Release a core only after that core's snoop has left
     a_core_release_after_snoop :
     assert property (@(posedge clk) disable iff (!rst_n)
         active_last && active[i] && gated_last |->
@@ -289,18 +289,18 @@ module bzd_tracker_chk
         active_last && !active[i] |-> follow_done == owed_last);
   end
 
-  // Eviction and recovery data is taken only after its BackInv has left
+  // Take data only after the snoop that asked for it has left
   assign region_wbdata = ack_accept && (ack.opcode == OP_WBDATA) &&
       (trk[ack.tracker].kind == TRK_EVICT_REGION);
-  assign core_wbdata = ack_accept && (ack.opcode == OP_WBDATA) &&
-      (trk[ack.tracker].kind inside {TRK_EVICT_BLOCK, TRK_RECOVER});
+  assign core_data = ack_accept && ((ack.opcode == OP_FWDDATA) || ((ack.opcode == OP_WBDATA) &&
+      (trk[ack.tracker].kind inside {TRK_EVICT_BLOCK, TRK_RECOVER})));
 
   a_region_wbdata_after_backinv :
   assert property (@(posedge clk) disable iff (!rst_n)
       region_wbdata |-> reported[ack.tracker][ack.addr[3:0]]);
-  a_core_wbdata_after_backinv :
+  a_core_data_after_snoop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      core_wbdata |-> reported_cores[ack.tracker][ack.src]);
+      core_data |-> reported_cores[ack.tracker][ack.src]);
 
   // Decide from the screening table whether the addressed tracker awaits the message
   // verilator lint_off UNUSEDSIGNAL
@@ -339,7 +339,7 @@ module bzd_tracker_chk
       OP_INVACK: begin
         case (entry.kind)
           TRK_REQ:
-          result = (entry.follow != FOLLOW_FWD) && pending_core && same_block && (a.mask == '0);
+          result = (entry.follow != FOLLOW_FWD) && snooped_core && same_block && (a.mask == '0);
           TRK_EVICT_BLOCK:
           result = snooped_core && same_block && ((a.mask == '0) || (a.mask == own_block));
           TRK_RECOVER:
@@ -350,7 +350,7 @@ module bzd_tracker_chk
         endcase
       end
       OP_FWDACK, OP_FWDDATA: begin
-        result = (entry.kind == TRK_REQ) && (entry.follow == FOLLOW_FWD) && pending_core &&
+        result = (entry.kind == TRK_REQ) && (entry.follow == FOLLOW_FWD) && snooped_core &&
             same_block;
       end
       OP_WBDATA: begin

@@ -23,7 +23,7 @@ module bzd_tracker_screen
     input logic             alloc_valid[2],
     input logic [TRK_W-1:0] alloc_tid  [2],
 
-    // Invalidations sent on snoop out
+    // Snoops sent on snoop out
     input logic                    sent_valid,
     input logic [       TRK_W-1:0] sent_tracker,
     input logic [       GEN_W-1:0] sent_gen,
@@ -93,13 +93,12 @@ module bzd_tracker_screen
 
   assign valid_in  = ack_valid && ack_ready;
 
-  // Record the invalidations that have left for each tracker's current use
+  // Record the snoops that have left for each tracker's current use
   assign sent_live = sent_valid && active[sent_tracker] && (gen[sent_tracker] == sent_gen);
   assign sent_core_bit = NUM_CORES'(1) << sent_core;
 
   for (genvar t = 0; t < NUM_TRACKERS; t++) begin : gen_sent
     logic alloc_hit;
-    logic core_gated;
 
     assign alloc_hit = (alloc_valid[0] && (alloc_tid[0] == TRK_W'(t))) ||
         (alloc_valid[1] && (alloc_tid[1] == TRK_W'(t)));
@@ -117,12 +116,10 @@ module bzd_tracker_screen
       end
     end
 
-    // Mask before the tracker mux, so the screen path gains no gate. Block victims and
-    // recoveries take a core's answer only after its own Inv or BackInv has left.
-    assign core_gated = (trk[t].kind == TRK_EVICT_BLOCK) || (trk[t].kind == TRK_RECOVER);
+    // Mask before the tracker mux, so the screen path gains no gate. A core's answer counts
+    // only once the snoop that this use of the tracker sent to it has left.
     assign open_blocks[t] = trk[t].pending_blocks & sent_blocks[t];
-    assign open_cores[t] = core_gated ? (trk[t].pending_cores & sent_cores[t]) :
-        trk[t].pending_cores;
+    assign open_cores[t] = trk[t].pending_cores & sent_cores[t];
   end
 
   // Read the addressed tracker

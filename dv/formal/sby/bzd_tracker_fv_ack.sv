@@ -51,7 +51,7 @@ module bzd_tracker_fv_ack
   logic                              kept;
   bzd_ack_t                          kept_ack;
 
-  // Collect the Inv and BackInv reports of the watched tracker's current use
+  // Collect the snoop reports of the watched tracker's current use
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reported_blocks <= '0;
@@ -94,15 +94,15 @@ module bzd_tracker_fv_ack
       ((ack_msg.mask & (ack_msg.mask - 1'b1)) == '0) &&
       ((ack_msg.mask & open_blocks) == ack_msg.mask);
 
-  // Decide which messages the tracker awaits, one row per case of the screening table. Block
-  // victims and recoveries await a core only once its Inv or BackInv was reported.
+  // Decide which messages the tracker awaits, one row per case of the screening table. A
+  // tracker awaits a core only once its snoop to that core was reported.
   always_comb begin
     awaited = 1'b0;
     case (ack_msg.opcode)
       OP_INVACK: begin
         case (entry.kind)
           TRK_REQ:
-          awaited = entry.follow != FOLLOW_FWD && from_pending_core && same_block &&
+          awaited = entry.follow != FOLLOW_FWD && from_snooped_core && same_block &&
               ack_msg.mask == '0;
           TRK_EVICT_BLOCK:
           awaited = from_snooped_core && same_block &&
@@ -115,7 +115,7 @@ module bzd_tracker_fv_ack
         endcase
       end
       OP_FWDACK, OP_FWDDATA: begin
-        awaited = entry.kind == TRK_REQ && entry.follow == FOLLOW_FWD && from_pending_core &&
+        awaited = entry.kind == TRK_REQ && entry.follow == FOLLOW_FWD && from_snooped_core &&
             same_block;
       end
       OP_WBDATA: begin

@@ -29,8 +29,8 @@ FAULT_ack_FROM := assign entry_live = active[ack.tracker] && (gen[ack.tracker] =
 FAULT_ack_TO := assign entry_live = active[ack.tracker];
 FAULT_ack_TASK := ack_bmc
 FAULT_ack_sent_FILE := bzd_tracker_screen.sv
-FAULT_ack_sent_FROM := assign core_gated = (trk[t].kind == TRK_EVICT_BLOCK) || (trk[t].kind == TRK_RECOVER);
-FAULT_ack_sent_TO := assign core_gated = (trk[t].kind == TRK_EVICT_BLOCK);
+FAULT_ack_sent_FROM := assign open_cores[t] = trk[t].pending_cores & sent_cores[t];
+FAULT_ack_sent_TO := assign open_cores[t] = (trk[t].kind == TRK_REQ) ? trk[t].pending_cores : (trk[t].pending_cores & sent_cores[t]);
 FAULT_ack_sent_TASK := ack_bmc
 FAULT_retry_FILE := bzd_retry_queue.sv
 FAULT_retry_FROM := older[e] <= used;

@@ -154,6 +154,7 @@ package bzd_tracker_ref_pkg;
     int stat_sent_reports;
     int stat_early_rejected;
     int stat_early_core_rejected;
+    int stat_early_request_rejected;
     int recent_retire_cycle[$];
     int recent_retire_set[$];
 
@@ -260,7 +261,8 @@ package bzd_tracker_ref_pkg;
         OP_INVACK: begin
           case (t.data.kind)
             TRK_REQ:
-            return t.data.follow != FOLLOW_FWD && t.pending_cores[a.src] && address_ok && a.mask == '0;
+            return t.data.follow != FOLLOW_FWD && t.pending_cores[a.src] && t.sent_cores[a.src] &&
+                address_ok && a.mask == '0;
             TRK_EVICT_BLOCK:
             return t.pending_cores[a.src] && t.sent_cores[a.src] && address_ok &&
                 (a.mask == '0 || a.mask == own_bit);
@@ -276,7 +278,8 @@ package bzd_tracker_ref_pkg;
           endcase
         end
         OP_FWDACK, OP_FWDDATA:
-        return t.data.kind == TRK_REQ && t.data.follow == FOLLOW_FWD && t.pending_cores[a.src] && address_ok;
+        return t.data.kind == TRK_REQ && t.data.follow == FOLLOW_FWD && t.pending_cores[a.src] &&
+            t.sent_cores[a.src] && address_ok;
         OP_WBDATA: begin
           case (t.data.kind)
             TRK_EVICT_BLOCK: return t.pending_cores[a.src] && t.sent_cores[a.src] && address_ok;
@@ -297,11 +300,15 @@ package bzd_tracker_ref_pkg;
       endcase
     endfunction
 
-    // Eviction or recovery acknowledgement of a pending target whose Inv or BackInv has not left
+    // Answer from a pending target whose snoop has not left
     function bit early(bzd_ack_t a);
       tracker_t t = trk[a.tracker];
       bit [3:0] block = a.addr[3:0];
-      if (!t.active || a.gen != t.gen || t.data.kind == TRK_REQ) return 0;
+      if (!t.active || a.gen != t.gen) return 0;
+      if (t.data.kind == TRK_REQ) begin
+        if (!(a.opcode inside {OP_INVACK, OP_FWDACK, OP_FWDDATA})) return 0;
+        return t.pending_cores[a.src] && !t.sent_cores[a.src];
+      end
       if (a.opcode != OP_INVACK && a.opcode != OP_WBDATA) return 0;
       if (t.data.kind != TRK_EVICT_REGION) return t.pending_cores[a.src] && !t.sent_cores[a.src];
       if (a.opcode == OP_INVACK) return (a.mask & t.pending_blocks & ~t.sent_blocks) != 0;
@@ -592,12 +599,13 @@ package bzd_tracker_ref_pkg;
           if (trk[s.ack.tracker].gen_known && s.ack.gen != trk[s.ack.tracker].gen) stat_stale_gen++;
           if (early(s.ack)) begin
             stat_early_rejected++;
-            if (trk[s.ack.tracker].data.kind != TRK_EVICT_REGION) stat_early_core_rejected++;
+            if (trk[s.ack.tracker].data.kind == TRK_REQ) stat_early_request_rejected++;
+            else if (trk[s.ack.tracker].data.kind != TRK_EVICT_REGION) stat_early_core_rejected++;
           end
         end
       end
 
-      // Count an Inv or BackInv report for acknowledgements from the next cycle on
+      // Count a snoop report for acknowledgements from the next cycle on
       if (s.sent_valid) begin
         stat_sent_reports++;
         if (trk[s.sent_tid].active && trk[s.sent_tid].gen == s.sent_gen) begin

@@ -11,6 +11,7 @@ task automatic case_compack_first();
   expect_ack(make_ack(OP_COMPACK, 5, tid, gen, addr, '0, 0), 0, "second CompAck of one use");
   repeat (6) @(negedge clk);
   directed_check(srch.free_count == NUM_TRACKERS - 1, "tracker retired before its FwdAck");
+  report_snoops(tid, gen, core_bit(9), '0);
   expect_ack(make_ack(OP_FWDACK, 9, tid, gen, addr, '0, 1), 1, "FwdAck after the CompAck");
   expect_no_follow(8, "FwdAck with data sent");
   wait_free(NUM_TRACKERS, 10, "retire after CompAck and FwdAck");
@@ -32,6 +33,7 @@ task automatic case_forward_follow();
     s5_alloc(req_alloc(
              addr, test_set(1), variant, 3, 40 + variant, FOLLOW_FWD, grants[variant], core_bit(12)
              ), tid, gen);
+    report_snoops(tid, gen, core_bit(12), '0);
     if (variant == 3)
       expect_ack(make_ack(OP_FWDDATA, 12, tid, gen, addr, '0, 0), 1, "FwdData before FwdAck");
     expect_ack(make_ack(OP_FWDACK, 12, tid, gen, addr, '0, sent[variant]), 1, "FwdAck");
@@ -74,6 +76,7 @@ task automatic case_inv_follow();
       req_alloc(
       addr, test_set(2), 4, 0, 77, FOLLOW_READSEND, GRANT_M, core_bit(1) | core_bit(2) | core_bit(3)
       ), tid, gen);
+  report_snoops(tid, gen, core_bit(1) | core_bit(2) | core_bit(3), '0);
   expect_ack(make_ack(OP_INVACK, 2, tid, gen, addr, '0, 0), 1, "first InvAck");
   expect_ack(make_ack(OP_INVACK, 1, tid, gen, addr, '0, 0), 1, "second InvAck");
   expect_no_follow(6, "two of three InvAcks");
@@ -88,6 +91,7 @@ task automatic case_inv_follow();
   // Send GrantM after two InvAcks of an Upgrade
   s5_alloc(req_alloc(addr, test_set(2), 4, 6, 78, FOLLOW_GRANTM, GRANT_M, core_bit(4) | core_bit(5)
            ), tid, gen);
+  report_snoops(tid, gen, core_bit(4) | core_bit(5), '0);
   expect_ack(make_ack(OP_INVACK, 5, tid, gen, addr, '0, 0), 1, "Upgrade first InvAck");
   expect_no_follow(4, "one of two InvAcks");
   expect_ack(make_ack(OP_INVACK, 4, tid, gen, addr, '0, 0), 1, "Upgrade last InvAck");
@@ -111,6 +115,7 @@ task automatic case_never_snooped();
   int rejected_before = model.stat_rejected;
   $display("case: acknowledgements that were never asked for");
   s5_alloc(req_alloc(addr, test_set(3), 9, 8, 5, FOLLOW_READSEND, GRANT_M, core_bit(4)), tid, gen);
+  report_snoops(tid, gen, core_bit(4), '0);
   expect_ack(make_ack(OP_INVACK, 6, tid, gen, addr, '0, 0), 0, "InvAck from a core never snooped");
   expect_ack(make_ack(OP_COMPACK, 7, tid, gen, addr, '0, 0), 0, "CompAck from another core");
   expect_ack(make_ack(OP_INVACK, 4, tid, gen, addr + 1, '0, 0), 0, "InvAck for another block");
@@ -148,6 +153,7 @@ task automatic case_stale_generation();
   s5_alloc(req_alloc(
            addr, test_set(0), 1, 2, 90, FOLLOW_READSEND, GRANT_M, core_bit(1) | core_bit(3)), tid,
            gen);
+  report_snoops(tid, gen, core_bit(1) | core_bit(3), '0);
   expect_ack(make_ack(OP_INVACK, 1, tid, gen, addr, '0, 0), 1, "InvAck from core 1");
   expect_ack(make_ack(OP_INVACK, 3, tid, gen, addr, '0, 0), 1, "InvAck from core 3");
   wait_follow(1, 20, seen, cmd, msg);
@@ -187,6 +193,7 @@ task automatic case_stale_generation();
   directed_check(reuse_gen == GEN_W'(gen + 1), $sformatf(
                  "generation %0d on reuse, expected %0d", reuse_gen, GEN_W'(gen + 1)));
   repeat (2) @(negedge clk);
+  report_snoops(tid, reuse_gen, core_bit(1) | core_bit(3), '0);
   expect_ack(make_ack(OP_INVACK, 1, tid, gen, addr, '0, 0), 0,
              "delayed duplicate InvAck of the first use");
   expect_ack(make_ack(OP_INVACK, 3, tid, reuse_gen, addr, '0, 0), 1,
@@ -525,6 +532,77 @@ task automatic case_snoop_early_ack();
   settle();
 endtask
 
+// A request takes a core's InvAck, FwdAck or FwdData only after its own snoop to that core
+// has left
+task automatic case_request_early_ack();
+  int tid;
+  int serial;
+  int report;
+  int rejected_before;
+  bit [GEN_W-1:0] gen;
+  bit seen;
+  bzd_llc_cmd_t cmd;
+  bzd_msg_t msg;
+  bit [BADDR_W-1:0] addr = block_addr(2, 3, 6, 3);
+  $display("case: request acknowledgements ahead of their snoops");
+  rejected_before = model.stat_rejected;
+
+  // Answer a GetM on S before its Invs have left
+  s5_alloc(req_alloc(addr, test_set(2), 6, 11, 60, FOLLOW_READSEND, GRANT_M,
+                     core_bit(2) | core_bit(5)), tid, gen);
+  repeat (2) @(negedge clk);
+  expect_ack(make_ack(OP_INVACK, 2, tid, gen, addr, '0, 0), 0, "InvAck before its Inv");
+  expect_ack(make_ack(OP_INVACK, 5, tid, gen, addr, '0, 0), 0, "second InvAck before its Inv");
+
+  // Reports of another use or another core count for nothing
+  report_snoops(tid, gen - 1, core_bit(2), '0);
+  report_snoops(tid, gen, core_bit(5), '0);
+  expect_ack(make_ack(OP_INVACK, 2, tid, gen, addr, '0, 0), 0,
+             "InvAck after reports of another generation and core");
+  expect_ack(make_ack(OP_INVACK, 5, tid, gen, addr, '0, 0), 1, "InvAck after its Inv");
+  expect_no_follow(6, "one InvAck of two after its early copies");
+
+  // A report counts from the cycle after it
+  report = push_report(cycle + 1, tid, gen, '0, 2);
+  serial = push_ack(cycle + 1, make_ack(OP_INVACK, 2, tid, gen, addr, '0, 0), 0, -1);
+  while (!ack_done.exists(serial)) @(negedge clk);
+  directed_check(report_cycle.exists(report), "Inv report not driven");
+  directed_check(ack_result[serial] == 0, "InvAck accepted in the cycle of its Inv report");
+  expect_ack(make_ack(OP_INVACK, 2, tid, gen, addr, '0, 0), 1, "last InvAck after its Inv");
+  wait_follow(1, 40, seen, cmd, msg);
+  directed_check(seen && cmd.op == LLC_READSEND && cmd.core == 11 && cmd.txn == 60,
+                 "ReadSend M after the InvAcks that followed their Invs");
+  expect_ack(make_ack(OP_INVACK, 2, tid, gen, addr, '0, 0), 0, "duplicate InvAck after its Inv");
+  expect_ack(make_ack(OP_COMPACK, 11, tid, gen, addr, '0, 0), 1, "CompAck of the GetM");
+  wait_free(NUM_TRACKERS, 10, "GetM retire");
+
+  // Answer a forward before it has left, then after
+  s5_alloc(req_alloc(addr, test_set(2), 6, 12, 61, FOLLOW_FWD, GRANT_M, core_bit(9)), tid, gen);
+  repeat (2) @(negedge clk);
+  expect_ack(make_ack(OP_FWDDATA, 9, tid, gen, addr, '0, 0), 0, "FwdData before its FwdGetM");
+  expect_ack(make_ack(OP_FWDACK, 9, tid, gen, addr, '0, 0), 0, "FwdAck before its FwdGetM");
+  expect_no_follow(6, "FwdAck before its FwdGetM");
+  expect_ack(make_ack(OP_COMPACK, 12, tid, gen, addr, '0, 0), 1, "CompAck ahead of the forward");
+  repeat (6) @(negedge clk);
+  directed_check(srch.free_count == NUM_TRACKERS - 1, "forward retired on an early FwdAck");
+  report = push_report(cycle + 1, tid, gen, '0, 9);
+  serial = push_ack(cycle + 1, make_ack(OP_FWDACK, 9, tid, gen, addr, '0, 0), 0, -1);
+  while (!ack_done.exists(serial)) @(negedge clk);
+  directed_check(report_cycle.exists(report), "forward report not driven");
+  directed_check(ack_result[serial] == 0, "FwdAck accepted in the cycle of its forward report");
+  expect_ack(make_ack(OP_FWDDATA, 9, tid, gen, addr, '0, 0), 1, "FwdData after its FwdGetM");
+  expect_ack(make_ack(OP_FWDACK, 9, tid, gen, addr, '0, 0), 1, "FwdAck after its FwdGetM");
+  wait_follow(1, 40, seen, cmd, msg);
+  directed_check(seen && cmd.op == LLC_READSEND && cmd.core == 12 && cmd.grant == GRANT_M,
+                 "ReadSend M after the FwdAck with data_sent 0");
+  expect_ack(make_ack(OP_FWDACK, 9, tid, gen, addr, '0, 0), 0, "duplicate FwdAck");
+  wait_free(NUM_TRACKERS, 10, "forward retire");
+  repeat (REJECT_MAX + 2) @(negedge clk);
+  directed_check(model.stat_rejected - rejected_before == 9, $sformatf(
+                 "%0d rejections, expected 9", model.stat_rejected - rejected_before));
+  settle();
+endtask
+
 // A park naming a tracker that retired up to a few cycles earlier is ready at once
 task automatic case_park_after_retire();
   $display("case: park behind a tracker that has just retired");
@@ -846,6 +924,7 @@ task automatic run_directed();
   case_region_victim();
   case_region_early_ack();
   case_snoop_early_ack();
+  case_request_early_ack();
   case_recovery();
   case_park_after_retire();
   case_wake();

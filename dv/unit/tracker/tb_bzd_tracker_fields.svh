@@ -45,6 +45,7 @@ task automatic case_forward_mask_ignored();
   $display("case: forward acknowledgements with a nonzero mask field");
   d = req_alloc(addr, test_set(3), 4, 20, 9, FOLLOW_FWD, GRANT_S, core_bit(21));
   s5_alloc(d, tid, gen);
+  report_snoops(tid, gen, core_bit(21), '0);
   expect_ack(make_ack(OP_FWDDATA, 21, tid, gen, addr, '1, 0), 1, "FwdData with a nonzero mask");
   expect_ack(make_ack(OP_FWDACK, 21, tid, gen, addr, '1, 1), 1, "FwdAck with a nonzero mask");
   expect_ack(make_ack(OP_COMPACK, 20, tid, gen, addr, '1, 0), 1, "CompAck with a nonzero mask");

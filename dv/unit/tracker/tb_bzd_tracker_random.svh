@@ -10,17 +10,21 @@ function automatic void answer_allocation(int c, int tid, bit [GEN_W-1:0] gen, b
   int due;
   case (d.kind)
     TRK_REQ: begin
+      // Report the forward, or one Inv per sharer in ascending order, and answer each after it
+      int step = 0;
       if (d.follow == FOLLOW_FWD) begin
         int owner = -1;
+        int report;
         bit data_sent = $urandom_range(1);
         foreach (d.pending_cores[core]) if (d.pending_cores[core]) owner = core;
-        due = c + random_range(ack_delay_min, ack_delay_max);
+        report = push_report(c + 1, tid, gen, '0, owner);
+        due = c + 1 + random_range(ack_delay_min, ack_delay_max);
         if ($urandom_range(2) == 0)
           void'(push_ack(
-              due - 1, make_ack(OP_FWDDATA, owner, tid, gen, d.addr, '0, 0), 1, use_serial
+              due - 1, make_ack(OP_FWDDATA, owner, tid, gen, d.addr, '0, 0), 1, use_serial, report
           ));
         void'(push_ack(
-            due, make_ack(OP_FWDACK, owner, tid, gen, d.addr, '0, data_sent), 1, use_serial
+            due, make_ack(OP_FWDACK, owner, tid, gen, d.addr, '0, data_sent), 1, use_serial, report
         ));
         if (data_sent)
           void'(push_ack(
@@ -34,18 +38,23 @@ function automatic void answer_allocation(int c, int tid, bit [GEN_W-1:0] gen, b
               use_serial
           ));
       end else begin
-        foreach (d.pending_cores[core])
-        if (d.pending_cores[core])
+        for (int core = 0; core < NUM_CORES; core++) begin
+          int report;
+          if (!d.pending_cores[core]) continue;
+          report = push_report(c + 1 + step, tid, gen, '0, core);
           void'(push_ack(
-              c + random_range(
+              c + 1 + step + random_range(
                   ack_delay_min, ack_delay_max
               ),
               make_ack(
                   OP_INVACK, core, tid, gen, d.addr, '0, 0
               ),
               1,
-              use_serial
+              use_serial,
+              report
           ));
+          step++;
+        end
         if (d.count == 0)
           void'(push_ack(
               c + random_range(
@@ -157,8 +166,8 @@ function automatic void schedule_compack(int c, int tid);
   ));
 endfunction
 
-// InvAck or WbData of an eviction or recovery target whose Inv or BackInv has not left,
-// holding that report back until the acknowledgement has been screened
+// Answer of a snooped target whose snoop has not left, holding that report back until the
+// answer has been screened
 function automatic void inject_early();
   int waiting[$];
   report_item_t item;
@@ -168,7 +177,7 @@ function automatic void inject_early();
   bzd_ack_t a;
   foreach (report_queue[i]) begin
     t = model.trk[report_queue[i].tid];
-    if (t.active && t.data.kind != TRK_REQ && t.gen == report_queue[i].gen &&
+    if (t.active && t.gen == report_queue[i].gen &&
         (t.data.kind != TRK_EVICT_REGION || $onehot(report_queue[i].mask)))
       waiting.push_back(i);
   end
@@ -190,9 +199,21 @@ function automatic void inject_early();
     return;
   end
 
-  // Answer a block victim or recovery as the reported core, with the mask that core will get
+  // Answer a request as the snooped core, with the message its snoop asks for
   key = core_key(item.tid, item.core);
   if (held(key)) return;
+  if (t.data.kind == TRK_REQ) begin
+    if (t.data.follow != FOLLOW_FWD)
+      a = make_ack(OP_INVACK, item.core, item.tid, t.gen, t.data.addr, '0, 0);
+    else if ($urandom_range(1))
+      a = make_ack(OP_FWDACK, item.core, item.tid, t.gen, t.data.addr, '0, $urandom_range(1));
+    else
+      a = make_ack(OP_FWDDATA, item.core, item.tid, t.gen, t.data.addr, '0, 0);
+    hostile_hold[key] = push_ack(cycle, a, 0, -1);
+    return;
+  end
+
+  // Answer a block victim or recovery as the reported core, with the mask that core will get
   if ($urandom_range(1))
     a = make_ack(OP_INVACK, item.core, item.tid, t.gen, t.data.addr, item.mask, 0);
   else
@@ -626,11 +647,13 @@ task automatic run_random();
       model.stat_stale_gen);
   $display("random: %0d ReadSend and %0d GrantM follow-ups, %0d CompAcks ahead of the count",
            model.stat_follow_llc, model.stat_follow_rsp, model.stat_compack_first);
-  $display("random: %0d Inv and BackInv reports, %0d acknowledgements ahead of theirs rejected",
+  $display("random: %0d snoop reports, %0d answers ahead of theirs rejected",
            model.stat_sent_reports, model.stat_early_rejected);
-  $display("random: of those, %0d from region victim owners and %0d from block victim or recovery cores",
-           model.stat_early_rejected - model.stat_early_core_rejected,
-           model.stat_early_core_rejected);
+  $display(
+      "random: of those, %0d from region victim owners, %0d from block victim or recovery cores, %0d to requests",
+      model.stat_early_rejected - model.stat_early_core_rejected -
+          model.stat_early_request_rejected, model.stat_early_core_rejected,
+      model.stat_early_request_rejected);
   $display(
       "random: %0d parks (%0d ready at once), %0d re-parks, %0d issues, %0d cycles with the queue full",
       model.stat_parks, model.stat_parks_ready, model.stat_reparks, model.stat_issues,
@@ -664,10 +687,13 @@ task automatic run_random();
   directed_check(model.stat_follow_llc > 0 && model.stat_follow_rsp > 0,
                  "a follow-up port never used");
   directed_check(model.stat_compack_first > 0, "no CompAck ahead of the acknowledgements");
-  directed_check(model.stat_early_rejected > model.stat_early_core_rejected,
-                 "no region victim acknowledgement arrived ahead of its BackInv report");
+  directed_check(
+      model.stat_early_rejected > model.stat_early_core_rejected + model.stat_early_request_rejected,
+      "no region victim acknowledgement arrived ahead of its BackInv report");
   directed_check(model.stat_early_core_rejected > 0,
                  "no block victim or recovery acknowledgement arrived ahead of its report");
+  directed_check(model.stat_early_request_rejected > 0,
+                 "no request acknowledgement arrived ahead of its snoop report");
   directed_check(model.stat_blk_hits > 0 && model.stat_reg_hits > 0 && model.stat_rq_hits > 0,
                  "a search result kind never hit");
 endtask
