@@ -296,8 +296,8 @@ echoes tracker, generation, address and mask and comes after any data that the
 snoop causes. The acknowledgement of Inv and BackInv is InvAck, that of FwdGetS
 and FwdGetM is FwdAck.
 
-Evictions and recoveries check that every answer follows a snoop that has left
-the slice. A region victim checks block by block. The owner's InvAck or WbData
+Every tracker checks that each answer follows a snoop that has left the slice.
+A region victim checks block by block. The owner's InvAck or WbData
 for a block is accepted only when response in takes its last flit in a cycle
 after the one in which that block's BackInv was valid on snoop out. A block
 victim (S or EM) and a recovery check core by core. A core's InvAck or WbData is
@@ -307,9 +307,13 @@ For a recovery this is the one BackInv that the core receives. A message that
 comes earlier cannot answer its snoop, so it is rejected as not expected
 (type 6), and the tracker still awaits the answer.
 
-Request trackers do not make this check. An InvAck, FwdAck or FwdData that
-answers a request's snoop before that snoop has left is judged only by the
-conditions in "Rejected and stale messages".
+A request tracker checks core by core in the same way. A core's InvAck, FwdAck
+or FwdData is accepted only when response in takes its last flit in a cycle
+after the one in which the Inv, FwdGetS or FwdGetM of that tracker to that core
+was valid on snoop out. An earlier one is rejected as not expected (type 6), and
+the tracker still awaits the answer. Without this check a core could answer an
+Inv that it has not yet received, and the grant could reach the requester while
+that core still holds the block.
 
 A request tracker awaits one acknowledgement per snoop it sent and the
 requester's CompAck. The CompAck may arrive before, between or after the
@@ -448,15 +452,14 @@ Mode write while busy             APB         PSLVERR                           
 
 An acknowledgement (InvAck, FwdAck, CompAck) or data message (FwdData, WbData)
 is accepted only when its tracker is active, its generation and address match,
-and its source is awaited: a snooped core that has not yet answered (for a block
-victim or recovery, only once that core's Inv or BackInv has left), the
-recorded owner for a region victim with the block's bit still pending and its
-BackInv sent (see "Snoops and acknowledgements"), or the requester for a
-CompAck not yet received. WbData is accepted only by an
-eviction or recovery tracker, never by a request tracker. InvAck is accepted
-only for an Inv or BackInv and must echo its mask, and FwdAck and FwdData only
-for a forward. Anything else is rejected. An
-Upgrade from the recorded owner is an Upgrade from a non-sharer (type 8).
+and its source is awaited: a snooped core that has not yet answered and to
+which that tracker's snoop has left, the recorded owner for a region victim
+with the block's bit still pending and its BackInv sent (see "Snoops and
+acknowledgements"), or the requester for a CompAck not yet received. WbData is
+accepted only by an eviction or recovery tracker, never by a request tracker.
+InvAck is accepted only for an Inv or BackInv and must echo its mask, and FwdAck
+and FwdData only for a forward. Anything else is rejected. An Upgrade from the
+recorded owner is an Upgrade from a non-sharer (type 8).
 
 A message with a source id above 127 is dropped on either input. A malformed
 message is one whose first flit lacks ``head``, whose flit count does not match

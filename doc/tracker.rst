@@ -35,7 +35,7 @@ follow              2       Follow-up: none, ReadSend, GrantM or forward
 pending_cores       128     Cores that still owe an acknowledgement
 pending_blocks      16      Region victim blocks still owed, by block index in the group
 sent_blocks         16      Blocks whose BackInv has left on snoop out, kept by the screen
-sent_cores          128     Cores whose Inv or BackInv has left on snoop out, kept by the screen
+sent_cores          128     Cores to which a snoop has left on snoop out, kept by the screen
 count               8       Acknowledgements still owed
 compack_due         1       CompAck expected and not yet received
 data_sent           1       ``data_sent`` of the accepted FwdAck
@@ -97,15 +97,15 @@ set in ``sent_cores``.
 =========== ===================== ===================================================================
 Message     Tracker               Accepted when
 =========== ===================== ===================================================================
-InvAck      request, no forward   pending core, address equal, mask zero
+InvAck      request, no forward   pending and sent core, address equal, mask zero
 InvAck      block victim          pending and sent core, address equal, mask zero or the block's
                                   own bit
 InvAck      recovery              pending and sent core, address equal, mask equal to the region's
                                   blocks (region lock) or the block's own bit
 InvAck      region victim         source is the owner, address equal to the region's first block,
                                   one-hot mask whose block is still pending and sent
-FwdAck      request with forward  pending core, address equal
-FwdData     request with forward  pending core, address equal
+FwdAck      request with forward  pending and sent core, address equal
+FwdData     request with forward  pending and sent core, address equal
 WbData      block victim          pending and sent core, address equal
 WbData      recovery              pending and sent core, address in the locked block or region
 WbData      region victim         source is the owner, address in the region's 16-block group, and
@@ -125,15 +125,17 @@ asks for a writeback and the data would reach the LLC.
 Snoop reports
 -------------
 
-An eviction or recovery tracker accepts an answer only once the snoop that it
-answers has left the slice. Otherwise an early InvAck would release a block
-that its holder may still have dirty, and the next GetS would read stale data
-from the LLC. A snoop handed to the snoop port is not enough, because its flit
-can still wait there for a credit.
+A tracker accepts an answer only once the snoop that it answers has left the
+slice. Otherwise an early InvAck to an eviction would release a block that its
+holder may still have dirty, and the next GetS would read stale data from the
+LLC. An early InvAck or FwdAck to a request would let the grant go out while the
+snooped core still holds the block. A snoop handed to the snoop port is not
+enough, because its flit can still wait there for a credit.
 
-The protocol unit reports every Inv and BackInv flit that leaves on snoop out
-on ``sent`` (tracker id, generation, target core and mask of the header),
-registered, so the report arrives in the cycle after the flit. A report that
+The protocol unit reports every snoop flit (Inv, FwdGetS, FwdGetM and BackInv)
+that leaves on snoop out on ``sent`` (tracker id, generation, target core and
+mask of the header), registered, so the report arrives in the cycle after the
+flit. A report that
 names an active tracker with its own generation sets its mask bits in that
 tracker's ``sent_blocks`` and its core's bit in ``sent_cores``. Allocation
 clears both. The screen compares against the bits set up to the previous
@@ -142,11 +144,10 @@ which is the earliest a core can answer, reaches the screen in the cycle after
 the report and is therefore judged against it.
 
 A region victim reads ``sent_blocks``, since its BackInvs go one block at a
-time to one owner. A block victim and a recovery read ``sent_cores``, since
-they send one Inv or BackInv per core. A block victim in S and one in EM look
-the same to the tracker, so both check their cores, and the Invs of an S
-victim are reported for that reason. Request trackers read neither, and bits
-that reports set for them are never used.
+time to one owner. Every other tracker reads ``sent_cores``, since it sends at
+most one snoop to each core: one Inv or BackInv per core for a block victim or
+a recovery, one Inv per other sharer or one forward to the owner for a request.
+A forward carries a zero mask, so its report sets no block.
 
 The screen ANDs each tracker's pending bitmaps with its sent bitmaps before the
 tracker multiplexer, so the path from the response-in event queue through
@@ -243,8 +244,8 @@ Checkers
   follow-up is owed only at count zero, and ``srch.retiring`` frees exactly one
   id in the next cycle.
 * A region victim clears a pending block, and accepts WbData for a block, only
-  after a BackInv report for that block of its own use. A block victim or
-  recovery clears a pending core, and accepts WbData from a core, only after a
+  after a BackInv report for that block of its own use. Every other tracker
+  clears a pending core, and accepts WbData or FwdData from a core, only after a
   report of its own use for that core.
 * Every message on ``ack`` is accepted exactly when the screening table awaits
   it from a live tracker.
