@@ -135,13 +135,20 @@ enough, because its flit can still wait there for a credit.
 The protocol unit reports every snoop flit (Inv, FwdGetS, FwdGetM and BackInv)
 that leaves on snoop out on ``sent`` (tracker id, generation, target core and
 mask of the header), registered, so the report arrives in the cycle after the
-flit. A report that
-names an active tracker with its own generation sets its mask bits in that
-tracker's ``sent_blocks`` and its core's bit in ``sent_cores``. Allocation
-clears both. The screen compares against the bits set up to the previous
-cycle. An acknowledgement that response in takes in the cycle after the flit,
-which is the earliest a core can answer, reaches the screen in the cycle after
-the report and is therefore judged against it.
+flit. A report that names an active tracker with its own generation sets its
+mask bits in that tracker's ``sent_blocks`` and its core's bit in
+``sent_cores``. Allocation clears both. The screen compares against the bits
+set up to the previous cycle. An acknowledgement that response in takes in the
+cycle after the flit, which is the earliest a core can answer, reaches the
+screen in the cycle after the report and is therefore judged against it.
+
+The screen knows the cycle in which it screens a message, not the cycle in
+which response in took it. A message that waits in the response-in event
+queue, behind a data message whose Write has not yet left the LLC port, is
+judged against every report that arrived while it waited. An answer taken
+before its snoop left is therefore still accepted when that snoop leaves while
+the answer waits. This holds for every tracker kind. Closing it needs the
+ingress to pass the order of takes and reports to the screen.
 
 A region victim reads ``sent_blocks``, since its BackInvs go one block at a
 time to one owner. Every other tracker reads ``sent_cores``, since it sends at
