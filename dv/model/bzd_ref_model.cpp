@@ -452,6 +452,12 @@ bool RefModel::ever_targeted(int tracker, int gen, int core) const {
 
 int RefModel::set_occupancy(int set) const { return static_cast<int>(sets_[set].size()); }
 
+void RefModel::inject(uint64_t cycle, int set, int way, Addr addr, bool region, int owner, EccFault fault) {
+  faults_.push_back(Fault{cycle, set, way, addr & kBlockAddrMask, region, owner, fault});
+}
+
+std::vector<Addr> RefModel::uncontained_blocks() const { return {uncontained_.begin(), uncontained_.end()}; }
+
 std::vector<Addr> RefModel::region_blocks() const {
   std::vector<Addr> blocks;
   for (const auto& set : sets_) {

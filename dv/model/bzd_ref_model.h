@@ -226,6 +226,14 @@ struct Decision {
 
 enum class DirState { I, S, EM, R };
 
+// Bits that the harness flips in one directory entry
+enum class EccFault {
+  Single,   // one bit in key copy A, key copy B or the body
+  KeyCopy,  // two bits in one key copy, the other copy good
+  Body,     // two bits in the body of a valid entry
+  Key,      // two bits in each key copy
+};
+
 struct BlockRecord {
   DirState state = DirState::I;
   CoreSet sharers;
@@ -325,6 +333,9 @@ class RefModel {
   void response(uint64_t cycle, const Message& msg);
   void decide(uint64_t cycle, const Decision& decision);
 
+  // Bits flipped by the harness in a set with no lookup in flight and an empty write buffer
+  void inject(uint64_t cycle, int set, int way, Addr addr, bool region, int owner, EccFault fault);
+
   // Outputs of the slice, compared with the expectations
   void snoop_out(uint64_t cycle, const Message& msg);
   void response_out(uint64_t cycle, const Message& msg);
@@ -376,6 +387,9 @@ class RefModel {
 
   // Region-bit invariant: every block under R{o} is held by o alone
   std::vector<Addr> region_blocks() const;
+
+  // Blocks whose tracking a key error removed, exempt from invariants and data checks
+  std::vector<Addr> uncontained_blocks() const;
 
   // Transient state that the race cover points look at
   bool region_evicting(Addr block) const;
@@ -522,6 +536,18 @@ class RefModel {
   uint64_t decided_requests_ = 0;
   uint64_t occupancy_sum_ = 0;
   uint64_t folds_lost_ = 0;
+
+  struct Fault {
+    uint64_t cycle = 0;
+    int set = 0;
+    int way = 0;
+    Addr addr = 0;
+    bool region = false;
+    int owner = -1;
+    EccFault kind = EccFault::Single;
+  };
+  std::vector<Fault> faults_;
+  std::set<Addr> uncontained_;
 };
 
 }  // namespace bzd
