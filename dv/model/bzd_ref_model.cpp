@@ -127,7 +127,7 @@ const char* cover_name(int cover) {
       "demotion",        "fold",           "region eviction", "block eviction S", "block eviction EM",
       "CompAck first",   "stale Put",      "stale Upgrade",   "stale Get",        "park",
       "retry",           "forward",        "forward no data", "extension",        "rejected ack",
-      "rejected ingress", "writeback",     "GrantM"};
+      "rejected ingress", "writeback",     "GrantM",          "recovery",         "uncontained"};
   return names[cover];
 }
 
@@ -170,6 +170,8 @@ std::string Decision::str() const {
     out << (fold ? " fold " : " evict ") << (victim_region ? "region " : "block ") << hex(victim_addr) << " owner "
         << victim_owner << " mask " << hex(victim_mask);
   }
+  if (recover) out << " recover " << (victim_region ? "region " : "block ") << hex(victim_addr) << " mask " << hex(victim_mask);
+  if (uncontained) out << " uncontained";
   return out.str();
 }
 
@@ -388,16 +390,24 @@ bool RefModel::involved(const Entry& entry, uint64_t cycle) const {
   return false;
 }
 
+bool RefModel::holds(const Txn& txn, Addr block) const {
+  switch (txn.kind) {
+    case Kind::Request:
+    case Kind::EvictBlock: return txn.addr == block;
+    case Kind::EvictRegion: return region_base(block, txn.rlog) == txn.addr;
+    case Kind::Recover: return txn.lock_region ? region_base(block, txn.rlog) == txn.addr : txn.addr == block;
+  }
+  return false;
+}
+
+// An answer counts only when it arrives in a cycle after the snoop to its core left the slice
+bool RefModel::answers_sent_snoop(const Txn& txn, int core, uint64_t cycle) const {
+  return txn.sent_cores[core] && txn.sent_at[core] < cycle;
+}
+
 bool RefModel::block_locked(Addr block) const {
   for (const auto& [id, txn] : txns_) {
-    switch (txn.kind) {
-      case Kind::Request:
-      case Kind::EvictBlock:
-        if (txn.addr == block) return true;
-        break;
-      default:
-        if (region_base(block, txn.rlog) == txn.addr) return true;
-    }
+    if (holds(txn, block)) return true;
   }
   return false;
 }
@@ -440,6 +450,9 @@ bool RefModel::awaits(Addr block, int core) const {
           return true;
         }
         break;
+      case Kind::Recover:
+        if (holds(txn, block) && txn.pending[core]) return true;
+        break;
     }
   }
   return false;
@@ -453,7 +466,51 @@ bool RefModel::ever_targeted(int tracker, int gen, int core) const {
 int RefModel::set_occupancy(int set) const { return static_cast<int>(sets_[set].size()); }
 
 void RefModel::inject(uint64_t cycle, int set, int way, Addr addr, bool region, int owner, EccFault fault) {
-  faults_.push_back(Fault{cycle, set, way, addr & kBlockAddrMask, region, owner, fault});
+  addr &= kBlockAddrMask;
+  if (set < 0 || set >= kSets || way < 0 || way >= kWays) {
+    fail(cycle, "error injected into set " + std::to_string(set) + " way " + std::to_string(way) + ", outside the array");
+    return;
+  }
+  if (map_address(addr, mode_.rlog, mode_.hash).set != set) {
+    fail(cycle, "error injected into set " + std::to_string(set) + " for block " + hex(addr) + " of another set");
+    return;
+  }
+
+  // Find the entry that the harness flipped
+  const auto& entries = sets_[set];
+  int index = region ? find_own_region(entries, addr, owner) : find_block_entry(entries, addr);
+  if (index < 0) {
+    fail(cycle, "error injected into way " + std::to_string(way) + " of set " + std::to_string(set) +
+                    ", where the model holds no " + (region ? "region entry of core " + std::to_string(owner) : "block entry") +
+                    " for " + hex(addr));
+    return;
+  }
+  const Entry& entry = entries[static_cast<size_t>(index)];
+
+  // Check that one way holds one entry
+  for (const Fault& other : faults_) {
+    if (other.set != set || other.rewritten) continue;
+    if (other.way == way && other.entry_id != entry.id) {
+      fail(cycle, "error injected into way " + std::to_string(way) + " of set " + std::to_string(set) + " for " +
+                      hex(addr) + ", an earlier injection put another entry there");
+    }
+    if (other.way != way && other.entry_id == entry.id) {
+      fail(cycle, "error injected into way " + std::to_string(way) + " of set " + std::to_string(set) + " for " +
+                      hex(addr) + ", an earlier injection put that entry in way " + std::to_string(other.way));
+    }
+  }
+
+  Fault added;
+  added.cycle = cycle;
+  added.set = set;
+  added.way = way;
+  added.addr = addr;
+  added.region = region;
+  added.owner = owner;
+  added.kind = fault;
+  added.entry_id = entry.id;
+  added.entry = entry;
+  faults_.push_back(added);
 }
 
 std::vector<Addr> RefModel::uncontained_blocks() const { return {uncontained_.begin(), uncontained_.end()}; }
@@ -464,7 +521,8 @@ std::vector<Addr> RefModel::region_blocks() const {
     for (const auto& entry : set) {
       if (!entry.region) continue;
       for (int index = 0; index < 16; ++index) {
-        if ((entry.presence >> index) & 1) blocks.push_back(entry.addr + index);
+        if (!((entry.presence >> index) & 1) || uncontained_.count(entry.addr + index)) continue;
+        blocks.push_back(entry.addr + index);
       }
     }
   }
@@ -656,8 +714,17 @@ void RefModel::maybe_retire(uint64_t txn_id, uint64_t cycle) {
     case Kind::Request: done = txn.pending.none() && txn.compack && txn.follow == Follow::None; break;
     case Kind::EvictBlock: done = txn.pending.none(); break;
     case Kind::EvictRegion: done = txn.pending_blocks == 0; break;
+    case Kind::Recover: done = txn.pending.none(); break;
   }
   if (!done) return;
+
+  // Release the recoveries that wait for this transaction
+  for (auto& [id, other] : txns_) {
+    auto blocker = other.blockers.find(txn_id);
+    if (blocker != other.blockers.end()) blocker->second = cycle;
+  }
+  retire_cycles_.push_back(cycle);
+  while (!retire_cycles_.empty() && retire_cycles_.front() + kRetireWindow < cycle) retire_cycles_.pop_front();
   if (txn.kind == Kind::Request) {
     ++retired_requests_;
     occupancy_sum_ += cycle - txn.decided;
@@ -795,6 +862,22 @@ void RefModel::match(Port port, uint64_t cycle, const Message* msg, const LlcCom
       ++txn.backinvs_sent;
       txn.last_backinv = cycle;
       txn.sent_blocks |= msg->mask;
+    }
+    if (port == Port::Snoop) {
+      txn.sent_cores[msg->dst] = true;
+      txn.sent_at[msg->dst] = cycle;
+    }
+    if (port == Port::Snoop && txn.kind == Kind::Recover) {
+      for (const auto& [id, retired] : txn.blockers) {
+        if (retired < cycle) continue;
+        auto older = txns_.find(id);
+        std::string which = older != txns_.end() ? " on " + hex(older->second.addr) + " tracker " +
+                                                        std::to_string(older->second.tid)
+                                                  : "";
+        fail(cycle, "recovery BackInv " + seen + " sent before the older transaction" + which +
+                        " had its last acknowledgement");
+        break;
+      }
     }
     txn.sent_any = true;
   }
@@ -937,9 +1020,11 @@ void RefModel::response(uint64_t cycle, const Message& msg) {
       break;
     case OP_INVACK:
       if (txn->kind == Kind::Request) {
-        accepted = !txn->forward && txn->pending[src] && msg.addr == txn->addr && msg.mask == 0;
-      } else if (txn->kind == Kind::EvictBlock) {
-        accepted = txn->pending[src] && msg.addr == txn->addr && msg.mask == txn->evict_mask;
+        accepted = !txn->forward && txn->pending[src] && answers_sent_snoop(*txn, src, cycle) && msg.addr == txn->addr &&
+                   msg.mask == 0;
+      } else if (txn->kind == Kind::EvictBlock || txn->kind == Kind::Recover) {
+        accepted = txn->pending[src] && answers_sent_snoop(*txn, src, cycle) && msg.addr == txn->addr &&
+                   msg.mask == txn->evict_mask;
       } else if (txn->kind == Kind::EvictRegion) {
         accepted = src == txn->owner && msg.addr == txn->addr && popcount16(msg.mask) == 1 &&
                    (msg.mask & txn->pending_blocks & txn->sent_blocks) == msg.mask;
@@ -951,7 +1036,8 @@ void RefModel::response(uint64_t cycle, const Message& msg) {
       }
       break;
     case OP_FWDACK:
-      accepted = txn->kind == Kind::Request && txn->forward && txn->pending[src] && msg.addr == txn->addr;
+      accepted = txn->kind == Kind::Request && txn->forward && txn->pending[src] && answers_sent_snoop(*txn, src, cycle) &&
+                 msg.addr == txn->addr;
       if (accepted) {
         txn->pending[src] = false;
         txn->fwd_ack = true;
@@ -963,7 +1049,8 @@ void RefModel::response(uint64_t cycle, const Message& msg) {
       }
       break;
     case OP_FWDDATA:
-      accepted = txn->kind == Kind::Request && txn->forward && txn->pending[src] && msg.addr == txn->addr;
+      accepted = txn->kind == Kind::Request && txn->forward && txn->pending[src] && answers_sent_snoop(*txn, src, cycle) &&
+                 msg.addr == txn->addr;
       if (accepted) {
         LlcCommand write;
         write.op = LLC_WRITE;
@@ -974,7 +1061,10 @@ void RefModel::response(uint64_t cycle, const Message& msg) {
       break;
     case OP_WBDATA:
       if (txn->kind == Kind::EvictBlock) {
-        accepted = txn->owner == src && txn->pending[src] && msg.addr == txn->addr;
+        accepted = txn->owner == src && txn->pending[src] && answers_sent_snoop(*txn, src, cycle) && msg.addr == txn->addr;
+      } else if (txn->kind == Kind::Recover) {
+        accepted = txn->pending[src] && answers_sent_snoop(*txn, src, cycle) &&
+                   group_base(msg.addr) == group_base(txn->addr) && (block_bit(msg.addr) & txn->evict_mask);
       } else if (txn->kind == Kind::EvictRegion) {
         accepted = txn->owner == src && region_base(msg.addr, txn->rlog) == txn->addr &&
                    (txn->pending_blocks & block_bit(msg.addr));
@@ -1003,9 +1093,33 @@ void RefModel::response(uint64_t cycle, const Message& msg) {
 // Decisions
 
 void RefModel::decide(uint64_t cycle, const Decision& d) {
-  if (!d.parked && is_request(d.opcode)) ++counters_[CNT_LOOKUP];
-  if (!is_request(d.opcode)) {
-    if (!d.parked) decide_internal(cycle, d);
+  const bool request_lookup = is_request(d.opcode);
+  const uint64_t issue = cycle >= 4 ? cycle - 4 : 0;
+  const int set = request_lookup ? map_address(d.addr, mode_.rlog, mode_.hash).set : d.set;
+
+  // Count what the lookup read and take its lowest uncorrectable way
+  bool took = false;
+  if (!faults_.empty()) {
+    faults_.erase(std::remove_if(faults_.begin(), faults_.end(),
+                                 [&](const Fault& fault) { return fault.rewritten && fault.rewrite_issue + 3 <= issue; }),
+                  faults_.end());
+    if (set >= 0 && set < kSets) count_ecc(issue, set);
+  }
+  if (!faults_.empty() || d.recover || d.uncontained) took = take_uncorrectable(cycle, issue, set, d);
+
+  if (!d.parked && !took && request_lookup) ++counters_[CNT_LOOKUP];
+  if (!request_lookup) {
+    if (!d.parked && !took) {
+      decide_internal(cycle, d);
+      if (d.evict) {
+        for (Fault& fault : faults_) {
+          bool same = fault.region ? d.victim_region && region_base(fault.addr, mode_.rlog) == d.victim_addr &&
+                                         fault.owner == d.victim_owner
+                                   : !d.victim_region && fault.addr == d.victim_addr;
+          if (fault.set == d.set && same) rewrite_way(fault.set, fault.way, issue);
+        }
+      }
+    }
     return;
   }
   auto it = std::find_if(pending_.begin(), pending_.end(), [&](const Pending& req) {
@@ -1016,7 +1130,7 @@ void RefModel::decide(uint64_t cycle, const Decision& d) {
     return;
   }
   if (d.retried) covers_[COV_RETRY]++;
-  if (d.parked) {
+  if (d.parked || took) {
     covers_[COV_PARK]++;
     return;
   }
@@ -1032,9 +1146,30 @@ void RefModel::decide(uint64_t cycle, const Decision& d) {
   Pending req = *it;
   pending_.erase(it);
   ++decided_requests_;
+
+  // Keep the entries of a set with live errors, to see which ways the decision rewrites
+  bool watched = std::any_of(faults_.begin(), faults_.end(),
+                             [&](const Fault& fault) { return fault.set == set && !fault.rewritten; });
+  std::map<uint64_t, Entry> before;
+  if (watched) {
+    for (const Entry& entry : sets_[set]) before[entry.id] = entry;
+  }
+  last_touched_.clear();
+
   deciding_opcode_ = req.msg.opcode;
   decide_request(cycle, d, req);
   deciding_opcode_ = 0;
+
+  if (watched) {
+    std::set<uint64_t> rewritten = last_touched_;
+    for (const auto& [id, old] : before) {
+      auto now = std::find_if(sets_[set].begin(), sets_[set].end(), [&](const Entry& entry) { return entry.id == id; });
+      bool same = now != sets_[set].end() && now->region == old.region && now->addr == old.addr && now->em == old.em &&
+                  now->sharers == old.sharers && now->owner == old.owner && now->presence == old.presence;
+      if (!same) rewritten.insert(id);
+    }
+    rewrite_entries(set, rewritten, issue);
+  }
   maybe_start_flush(cycle);
 }
 
@@ -1329,6 +1464,7 @@ void RefModel::decide_request(uint64_t cycle, const Decision& d, const Pending& 
     fail(cycle, "decision " + d.str() + " took a victim although it needs no new entry");
   }
 
+  last_touched_ = touched;
   if (txn) {
     touched.insert(tracking_id);
     txn->entries = touched;
@@ -1406,7 +1542,7 @@ bool RefModel::place_victim(uint64_t cycle, const Decision& d, std::vector<Entry
   return true;
 }
 
-void RefModel::evict_entry(uint64_t cycle, const Entry& victim) {
+uint64_t RefModel::evict_entry(uint64_t cycle, const Entry& victim) {
   if (victim.region) {
     uint64_t id = new_txn(Kind::EvictRegion, victim.addr, cycle);
     Txn& txn = txns_[id];
@@ -1419,7 +1555,7 @@ void RefModel::evict_entry(uint64_t cycle, const Entry& victim) {
                      0, cycle, true);
     }
     covers_[COV_REGION_EVICT]++;
-    return;
+    return id;
   }
   uint64_t id = new_txn(Kind::EvictBlock, victim.addr, cycle);
   Txn& txn = txns_[id];
@@ -1436,6 +1572,202 @@ void RefModel::evict_entry(uint64_t cycle, const Entry& victim) {
     }
     covers_[COV_BLOCK_EVICT_S]++;
   }
+  return id;
+}
+
+// ECC
+
+namespace {
+
+// Worst result of the flips in one way: 1 corrected, 2 body lost, 3 key lost
+int fault_class(EccFault kind) {
+  switch (kind) {
+    case EccFault::Single:
+    case EccFault::KeyCopy: return 1;
+    case EccFault::Body: return 2;
+    case EccFault::Key: return 3;
+  }
+  return 0;
+}
+
+}  // namespace
+
+// A lookup reads the set with the write records of lookups issued three or more cycles before it applied
+void RefModel::count_ecc(uint64_t issue, int set) {
+  std::array<int, kWays> worst{};
+  for (const Fault& fault : faults_) {
+    if (fault.set != set || fault.cycle >= issue) continue;
+    if (fault.rewritten && fault.rewrite_issue + 3 <= issue) continue;
+    worst[fault.way] = std::max(worst[fault.way], fault_class(fault.kind));
+  }
+  bool corrected = std::find(worst.begin(), worst.end(), 1) != worst.end();
+  bool body = std::find(worst.begin(), worst.end(), 2) != worst.end();
+  bool key = std::find(worst.begin(), worst.end(), 3) != worst.end();
+
+  // Write back one corrected way, taken in turn from the scrub start
+  if (corrected) {
+    ++counters_[CNT_CORR];
+    for (int step = 0; step < kWays; ++step) {
+      int way = (scrub_start_ + step) % kWays;
+      if (worst[way] != 1) continue;
+      scrub_start_ = (way + 1) % kWays;
+      rewrite_way(set, way, issue);
+      break;
+    }
+  }
+  if (body || key) ++counters_[CNT_UNCORR];
+
+  // Log one record per lookup, of its worst kind
+  if (key) {
+    log_event(LOG_UE_KEY, 0xFF, 0, IRQ_UNCORRECTABLE);
+  } else if (body) {
+    log_event(LOG_UE_BODY, 0xFF, 0, IRQ_UNCORRECTABLE);
+  } else if (corrected) {
+    log_event(LOG_CORRECTED, 0xFF, 0, IRQ_CORRECTED);
+  }
+}
+
+void RefModel::rewrite_way(int set, int way, uint64_t issue) {
+  for (Fault& fault : faults_) {
+    if (fault.set != set || fault.way != way || fault.cycle >= issue || fault.rewritten) continue;
+    fault.rewritten = true;
+    fault.rewrite_issue = issue;
+  }
+}
+
+void RefModel::rewrite_entries(int set, const std::set<uint64_t>& ids, uint64_t issue) {
+  for (const Fault& fault : faults_) {
+    if (fault.set == set && !fault.rewritten && ids.count(fault.entry_id)) rewrite_way(set, fault.way, issue);
+  }
+}
+
+// Trackers that the slice may still hold: the model's, those it retired lately and those of lookups in flight
+bool RefModel::trackers_may_be_full(uint64_t cycle) const {
+  size_t recent = 0;
+  for (uint64_t retired : retire_cycles_) {
+    if (retired + kRetireWindow >= cycle) ++recent;
+  }
+  return txns_.size() + recent + 4 >= static_cast<size_t>(kTrackers);
+}
+
+// The first lookup of a set after an uncorrectable error takes the lowest such way, whatever its request
+bool RefModel::take_uncorrectable(uint64_t cycle, uint64_t issue, int set, const Decision& d) {
+  Fault* lowest = nullptr;
+  for (Fault& fault : faults_) {
+    if (fault.set != set || fault.taken || fault.rewritten || fault.cycle >= issue || fault_class(fault.kind) < 2) {
+      continue;
+    }
+    if (!lowest || fault.way < lowest->way) lowest = &fault;
+  }
+  if (!lowest) {
+    if (d.recover || d.uncontained) {
+      fail(cycle, "decision " + d.str() + " takes an uncorrectable way in set " + std::to_string(set) +
+                      ", where the model knows none");
+    }
+    return false;
+  }
+  const bool key = lowest->kind == EccFault::Key;
+  const std::string where = " way " + std::to_string(lowest->way) + " of set " + std::to_string(set) + " (" +
+                            (lowest->region ? "region entry of core " + std::to_string(lowest->owner) + " for "
+                                            : "block entry ") +
+                            hex(lowest->region ? region_base(lowest->addr, mode_.rlog) : lowest->addr) + ")";
+  if (!d.recover && !d.uncontained) {
+    // A recovery that finds no free tracker leaves the set alone, and its request waits
+    if (!key && d.parked && trackers_may_be_full(cycle)) return false;
+    fail(cycle, "decision " + d.str() + " neither " + (key ? "invalidates" : "recovers") + " the uncorrectable" + where);
+    return false;
+  }
+  if (d.recover && d.uncontained) fail(cycle, "decision " + d.str() + " both recovers and reports an uncontained way");
+  if (key && !d.uncontained) fail(cycle, "decision " + d.str() + " recovers, where both key copies of" + where + " are lost");
+  if (!key && !d.recover) fail(cycle, "decision " + d.str() + " reports an uncontained way, where" + where + " lost its body only");
+  if (!d.parked && is_request(d.opcode)) {
+    fail(cycle, "decision " + d.str() + " takes an uncorrectable way and still decides its request");
+  }
+
+  lowest->taken = true;
+  rewrite_way(set, lowest->way, issue);
+  Entry entry = lowest->entry;
+
+  // Remove the entry, or the flush eviction that was to remove it
+  auto& entries = sets_[set];
+  auto found = std::find_if(entries.begin(), entries.end(), [&](const Entry& e) { return e.id == lowest->entry_id; });
+  if (found != entries.end()) {
+    entry = *found;
+    entries.erase(found);
+  } else if (!drop_flush_eviction(cycle, entry)) {
+    fail(cycle, "the entry in" + where + " was already gone when " + d.str() + " took it");
+  }
+
+  if (key) {
+    if (entry.region) {
+      for (int index = 0; index < kGroupBlocks; ++index) {
+        if ((entry.presence >> index) & 1) uncontained_.insert(entry.addr + static_cast<Addr>(index));
+      }
+    } else {
+      uncontained_.insert(entry.addr);
+    }
+    covers_[COV_UNCONTAINED]++;
+    return true;
+  }
+  start_recovery(cycle, d, entry);
+  return true;
+}
+
+void RefModel::start_recovery(uint64_t cycle, const Decision& d, const Entry& entry) {
+  const uint16_t mask = entry.region ? region_group_mask(entry.addr, mode_.rlog) : block_bit(entry.addr);
+  if (d.victim_region != entry.region || d.victim_addr != entry.addr || d.victim_mask != mask) {
+    fail(cycle, "recovery " + d.str() + " names another entry than the model's " +
+                    (entry.region ? "region " : "block ") + hex(entry.addr) + " mask " + hex(mask));
+  }
+  uint64_t id = new_txn(Kind::Recover, entry.addr, cycle);
+  Txn& txn = txns_[id];
+  txn.lock_region = entry.region;
+  txn.evict_mask = mask;
+  txn.pending.set();
+  txn.targets.set();
+
+  // Wait for every older transaction that holds a block of the lock
+  int blocks = entry.region ? 1 << mode_.rlog : 1;
+  for (const auto& [other_id, other] : txns_) {
+    if (other_id == id) continue;
+    for (int index = 0; index < blocks; ++index) {
+      if (!holds(other, entry.addr + static_cast<Addr>(index))) continue;
+      txn.blockers[other_id] = UINT64_MAX;
+      break;
+    }
+  }
+
+  for (int core = 0; core < kCores; ++core) {
+    expect_message(Port::Snoop, snoop(OP_BACKINV, core, entry.addr, mask), id, 0, cycle, true);
+  }
+  covers_[COV_RECOVERY]++;
+}
+
+// A flush step that finds an uncorrectable way takes it in place of the eviction that the model planned
+bool RefModel::drop_flush_eviction(uint64_t cycle, const Entry& entry) {
+  for (FlushEntry& walked : flush_entries_) {
+    if (walked.walked || walked.region != entry.region || walked.addr != entry.addr) continue;
+    if (entry.region && walked.owner != entry.owner) continue;
+    walked.walked = true;
+    auto txn = txns_.find(walked.txn_id);
+    if (txn == txns_.end()) return true;
+    if (txn->second.sent_any) {
+      fail(cycle, "the flush walk evicted " + hex(entry.addr) + " before a lookup took its uncorrectable way");
+    }
+    for (auto& pool : expected_) {
+      for (auto it = pool.begin(); it != pool.end();) {
+        if (it->txn_id != walked.txn_id) {
+          ++it;
+          continue;
+        }
+        if (it->dir_inv) --counters_[CNT_DIRINV];
+        it = pool.erase(it);
+      }
+    }
+    txns_.erase(txn);
+    return true;
+  }
+  return false;
 }
 
 // Internal lookups of the flush walk carry no request. Each names one entry that the walk must evict, near
@@ -1490,8 +1822,8 @@ void RefModel::maybe_start_flush(uint64_t cycle) {
       walked.addr = entry.addr;
       walked.owner = entry.owner;
       walked.set = set;
+      walked.txn_id = evict_entry(cycle, entry);
       flush_entries_.push_back(walked);
-      evict_entry(cycle, entry);
       ++flush_evictions_;
     }
   }
@@ -1555,6 +1887,10 @@ void RefModel::reset() {
   log_ = ErrorLog{};
   irq_status_ = 0;
   recently_retired_.clear();
+  faults_.clear();
+  uncontained_.clear();
+  scrub_start_ = 0;
+  retire_cycles_.clear();
 }
 
 }  // namespace bzd

@@ -312,6 +312,8 @@ enum Cover : int {
   COV_REJECT_INGRESS,
   COV_WRITEBACK,
   COV_UPGRADE_GRANT,
+  COV_RECOVERY,
+  COV_UNCONTAINED,
   kNumCovers,
 };
 const char* cover_name(int cover);
@@ -410,7 +412,7 @@ class RefModel {
     uint16_t presence = 0;
   };
 
-  enum class Kind { Request, EvictBlock, EvictRegion };
+  enum class Kind { Request, EvictBlock, EvictRegion, Recover };
   enum class Follow { None, ReadSend, GrantM };
 
   struct Txn {
@@ -444,6 +446,10 @@ class RefModel {
     uint16_t sent_blocks = 0;
     uint64_t last_backinv = 0;
     bool sent_any = false;
+    bool lock_region = false;
+    CoreSet sent_cores;
+    std::array<uint64_t, kCores> sent_at{};
+    std::map<uint64_t, uint64_t> blockers;
   };
 
   struct Pending {
@@ -475,6 +481,8 @@ class RefModel {
   void send_follow_up(Txn& txn, uint64_t cycle);
   void maybe_retire(uint64_t txn_id, uint64_t cycle);
 
+  bool holds(const Txn& txn, Addr block) const;
+  bool answers_sent_snoop(const Txn& txn, int core, uint64_t cycle) const;
   bool binding_ok(const Txn& txn, int tid, int gen, std::string& why) const;
   void bind(Txn& txn, int tid, int gen);
   void match(Port port, uint64_t cycle, const Message* msg, const LlcCommand* cmd);
@@ -482,9 +490,17 @@ class RefModel {
   void decide_request(uint64_t cycle, const Decision& d, const Pending& req);
   void decide_internal(uint64_t cycle, const Decision& d);
   bool place_victim(uint64_t cycle, const Decision& d, std::vector<Entry>& set, const std::set<uint64_t>& touched);
-  void evict_entry(uint64_t cycle, const Entry& victim);
+  uint64_t evict_entry(uint64_t cycle, const Entry& victim);
 
   void maybe_start_flush(uint64_t cycle);
+
+  void count_ecc(uint64_t issue, int set);
+  void rewrite_way(int set, int way, uint64_t issue);
+  void rewrite_entries(int set, const std::set<uint64_t>& ids, uint64_t issue);
+  bool take_uncorrectable(uint64_t cycle, uint64_t issue, int set, const Decision& d);
+  void start_recovery(uint64_t cycle, const Decision& d, const Entry& entry);
+  bool trackers_may_be_full(uint64_t cycle) const;
+  bool drop_flush_eviction(uint64_t cycle, const Entry& entry);
 
   enum class ModePhase { Running, Draining, Flushing, FlushSent, Flushed };
 
@@ -498,6 +514,7 @@ class RefModel {
     int owner = -1;
     int set = 0;
     bool walked = false;
+    uint64_t txn_id = 0;
   };
   std::vector<FlushEntry> flush_entries_;
   int flush_last_set_ = 0;
@@ -545,9 +562,17 @@ class RefModel {
     bool region = false;
     int owner = -1;
     EccFault kind = EccFault::Single;
+    uint64_t entry_id = 0;
+    Entry entry;
+    bool taken = false;
+    bool rewritten = false;
+    uint64_t rewrite_issue = 0;
   };
   std::vector<Fault> faults_;
   std::set<Addr> uncontained_;
+  int scrub_start_ = 0;
+  std::deque<uint64_t> retire_cycles_;
+  std::set<uint64_t> last_touched_;
 };
 
 }  // namespace bzd

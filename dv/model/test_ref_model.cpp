@@ -951,6 +951,7 @@ void mode_sequence_complete() {
   for (const auto& exp : snoops) {
     if (!trackers.count(exp.txn_id)) trackers[exp.txn_id] = 20 + static_cast<int>(trackers.size());
     Message msg = send_flush_snoop(bench, exp, trackers[exp.txn_id], bench.cycle += 8);
+    ++bench.cycle;
     if (msg.opcode == OP_BACKINV) {
       Message wb;
       wb.opcode = OP_WBDATA;
