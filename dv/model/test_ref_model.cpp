@@ -1,5 +1,6 @@
 // Reference model directed tests
 
+#include <algorithm>
 #include <cstdio>
 #include <map>
 #include <tuple>
@@ -163,6 +164,7 @@ struct Bench {
   }
 
   size_t count(Port port) const { return model.expectations(port).size(); }
+  bool outstanding_expectations_zero() const { return model.outstanding_expectations() == 0; }
 
   LlcCommand read_send_like(Addr a, int core) const {
     LlcCommand cmd;
@@ -1057,6 +1059,574 @@ void address_map() {
 
 }  // namespace
 
+// Uncorrectable errors and ECC counting
+
+// Accept a request and decide it at a chosen cycle
+void decide_at(Bench& bench, const Message& msg, const Decision& d, uint64_t decided) {
+  bench.model.request(decided - 5, msg);
+  bench.model.decide(decided, d);
+  bench.cycle = std::max(bench.cycle, decided + 1);
+}
+
+// Decide a request that waits in the retry queue again
+void redecide(Bench& bench, const Decision& d, uint64_t decided) {
+  bench.model.decide(decided, d);
+  bench.cycle = std::max(bench.cycle, decided + 1);
+}
+
+// Send only the LLC commands that the model expects
+std::vector<LlcCommand> send_llc(Bench& bench) {
+  std::vector<LlcCommand> sent;
+  for (const auto& exp : bench.model.expectations(Port::Llc)) {
+    LlcCommand cmd = exp.cmd;
+    if (cmd.op == LLC_READSEND) {
+      std::tie(cmd.tracker, cmd.gen) = bench.binding(exp);
+      bench.addr_binding[cmd.addr] = {cmd.tracker, cmd.gen};
+    }
+    bench.model.llc_request(bench.cycle++, cmd);
+    sent.push_back(cmd);
+  }
+  return sent;
+}
+
+Decision recovery(const Bench& bench, const Message& msg, bool region, Addr victim, uint16_t mask) {
+  Decision d = bench.decision(msg, HIT_NONE);
+  d.parked = true;
+  d.recover = true;
+  d.victim_region = region;
+  d.victim_addr = victim;
+  d.victim_mask = mask;
+  return d;
+}
+
+Decision key_loss(const Bench& bench, const Message& msg) {
+  Decision d = bench.decision(msg, HIT_NONE);
+  d.parked = true;
+  d.uncontained = true;
+  return d;
+}
+
+// Complete every request transaction of the listed requesters and blocks
+void complete(Bench& bench, const std::vector<std::pair<int, Addr>>& requests) {
+  bench.answer(bench.send_all());
+  bench.send_all();
+  for (const auto& [core, a] : requests) bench.ack(OP_COMPACK, core, a);
+}
+
+bool failed_with(const Bench& bench, const std::string& text) {
+  for (const auto& failure : bench.failures) {
+    if (failure.find(text) != std::string::npos) return true;
+  }
+  return false;
+}
+
+// Send the 128 BackInvs of a recovery, one cycle apart, and return them
+std::vector<Message> send_recovery(Bench& bench, int tracker) {
+  std::vector<Message> sent;
+  for (const auto& exp : bench.model.expectations(Port::Snoop)) {
+    if (exp.msg.opcode != OP_BACKINV) continue;
+    Message msg = exp.msg;
+    msg.tracker = tracker;
+    msg.gen = bench.gens[tracker];
+    bench.model.snoop_out(bench.cycle++, msg);
+    sent.push_back(msg);
+  }
+  return sent;
+}
+
+// Three single errors in distinct ways and lookups four cycles apart add exactly three
+void ecc_scrub_counts() {
+  Bench bench;
+  int set = 20;
+  Addr a = bench.addr(set, 0x10, 0);
+  Addr b = bench.addr(set, 0x11, 0);
+  Addr c = bench.addr(set, 0x12, 0);
+  own(bench, 1, a, 1);
+  own(bench, 2, b, 1);
+  own(bench, 3, c, 1);
+  bench.model.clear_error_log();
+  bench.model.inject(bench.cycle, set, 2, a, true, 1, EccFault::Single);
+  bench.model.inject(bench.cycle, set, 9, b, true, 2, EccFault::Single);
+  bench.model.inject(bench.cycle, set, 5, c, true, 3, EccFault::KeyCopy);
+  bench.cycle += 2;
+
+  std::vector<std::pair<int, Addr>> served;
+  uint64_t at = bench.cycle + 6;
+  uint32_t expected[] = {1, 2, 3, 3};
+  for (int step = 0; step < 4; ++step) {
+    Addr fresh = bench.addr(set, 0x40 + static_cast<uint32_t>(step), 0);
+    Message msg = bench.request(OP_GETS, 10 + step, fresh, 1);
+    decide_at(bench, msg, bench.decision(msg, HIT_NONE), at);
+    served.push_back({10 + step, fresh});
+    check(bench.model.counter(CNT_CORR) == expected[step],
+          "lookup " + std::to_string(step + 1) + " four cycles apart: CNT_CORR " +
+              std::to_string(bench.model.counter(CNT_CORR)) + ", expected " + std::to_string(expected[step]));
+    at += 4;
+  }
+  check(bench.model.counter(CNT_UNCORR) == 0, "no uncorrectable count for single errors");
+  const ErrorLog& log = bench.model.error_log();
+  check(log.valid && log.type == LOG_CORRECTED && log.source == 0xFF && log.addr == 0 && log.overflow && log.logged == 3,
+        "three corrected records, the first kept with type 10, source 0xFF and address 0");
+  check(((bench.model.irq_status() >> IRQ_CORRECTED) & 1) && !((bench.model.irq_status() >> IRQ_UNCORRECTABLE) & 1),
+        "corrected class set in IRQ_STATUS, uncorrectable class clear");
+  check(bench.model.record(a).str() == "R{1}" && bench.model.record(c).str() == "R{3}", "a corrected entry keeps its state");
+  complete(bench, served);
+  finish("single errors, lookups four cycles apart", bench);
+}
+
+// A way rewritten by a lookup still reads with its error in the two lookups issued after it
+void ecc_close_lookups() {
+  Bench bench;
+  int set = 21;
+  Addr a = bench.addr(set, 0x10, 0);
+  own(bench, 1, a, 1);
+  bench.model.inject(bench.cycle, set, 4, a, true, 1, EccFault::Single);
+  bench.cycle += 2;
+  std::vector<std::pair<int, Addr>> served;
+  uint64_t at = bench.cycle + 6;
+  for (int step = 0; step < 4; ++step) {
+    Addr fresh = bench.addr(set, 0x40 + static_cast<uint32_t>(step), 0);
+    Message msg = bench.request(OP_GETS, 10 + step, fresh, 1);
+    bench.model.request(at - 6 + static_cast<uint64_t>(step), msg);
+    served.push_back({10 + step, fresh});
+  }
+  for (int step = 0; step < 4; ++step) {
+    Addr fresh = served[static_cast<size_t>(step)].second;
+    Message msg = bench.request(OP_GETS, 10 + step, fresh, 1);
+    bench.model.decide(at + static_cast<uint64_t>(step), bench.decision(msg, HIT_NONE));
+  }
+  bench.cycle = at + 5;
+  check(bench.model.counter(CNT_CORR) == 3, "lookups issued one and two cycles after the write-back count the way again, "
+                                              "CNT_CORR " + std::to_string(bench.model.counter(CNT_CORR)) + ", expected 3");
+  complete(bench, served);
+  finish("single error, lookups one cycle apart", bench);
+}
+
+// The scrub start is shared by all sets, and a decision that rewrites a way clears its error
+void ecc_rotation_and_rewrite() {
+  Bench bench;
+  int other = 30;
+  int set = 31;
+  Addr o = bench.addr(other, 0x10, 0);
+  Addr p = bench.addr(set, 0x10, 0);
+  Addr q = bench.addr(set, 0x11, 0);
+  own(bench, 1, o, 1);
+  own(bench, 1, p, 2);
+  own(bench, 2, q, 1);
+  bench.model.inject(bench.cycle, other, 12, o, true, 1, EccFault::Single);
+  bench.model.inject(bench.cycle, set, 2, p, true, 1, EccFault::Single);
+  bench.model.inject(bench.cycle, set, 12, q, true, 2, EccFault::Single);
+  bench.cycle += 2;
+
+  // The other set moves the start to 13
+  uint64_t at = bench.cycle + 6;
+  Addr fresh = bench.addr(other, 0x40, 0);
+  Message msg = bench.request(OP_GETS, 20, fresh, 1);
+  decide_at(bench, msg, bench.decision(msg, HIT_NONE), at);
+  check(bench.model.counter(CNT_CORR) == 1, "other set counted once");
+
+  // PutE of q empties the entry in way 12, and the write-back wraps to way 2
+  Message put = bench.request(OP_PUTE, 2, q, 2);
+  decide_at(bench, put, bench.decision(put, HIT_REGION), at + 4);
+  check(bench.model.counter(CNT_CORR) == 2, "PutE lookup counted once for two corrected ways");
+  Addr later = bench.addr(set, 0x41, 0);
+  Message next = bench.request(OP_GETS, 21, later, 1);
+  decide_at(bench, next, bench.decision(next, HIT_NONE), at + 8);
+  check(bench.model.counter(CNT_CORR) == 2,
+        "both ways are clean after the decision rewrote one and the write-back the other, CNT_CORR " +
+            std::to_string(bench.model.counter(CNT_CORR)));
+  complete(bench, {{20, fresh}, {21, later}});
+  finish("scrub rotation and decision rewrite", bench);
+}
+
+// An uncorrectable body on a full, dirty 16-block region
+void recovery_full_region() {
+  Mode mode;
+  mode.rlog = 4;
+  Bench bench(mode);
+  int set = 40;
+  Addr base = bench.addr(set, 0x20, 0);
+  for (int index = 0; index < 16; ++index) own(bench, 3, base + static_cast<Addr>(index), index + 1);
+  Addr y = bench.addr(set, 0x21, 0);
+  own(bench, 4, y, 1);
+  check(bench.model.set_occupancy(set) == 2, "one region entry and one more");
+  uint32_t lookups = bench.model.counter(CNT_LOOKUP);
+  bench.model.clear_error_log();
+  bench.model.inject(bench.cycle, set, 6, base + 7, true, 3, EccFault::Body);
+  bench.cycle += 3;
+
+  // The next lookup of the set recovers the entry and parks its request
+  Addr z = bench.addr(set, 0x22, 0);
+  Message gets = bench.request(OP_GETS, 9, z, 1);
+  decide_at(bench, gets, recovery(bench, gets, true, base, 0xffff), bench.cycle + 6);
+  check(bench.failures.empty(), "recovery decision accepted");
+  auto snoops = bench.model.expectations(Port::Snoop);
+  bool all = snoops.size() == 128;
+  for (size_t index = 0; index < snoops.size() && all; ++index) {
+    const Message& msg = snoops[index].msg;
+    all = msg.opcode == OP_BACKINV && msg.addr == base && msg.mask == 0xffff && msg.dst == static_cast<int>(index);
+  }
+  check(all, "one BackInv per core with the region's first block and the whole region in the mask");
+  check(bench.model.counter(CNT_DIRINV) == 128, "every recovery BackInv counts as a directory-induced invalidation");
+  check(bench.model.counter(CNT_UNCORR) == 1 && bench.model.counter(CNT_CORR) == 0, "one uncorrectable lookup");
+  check(bench.model.counter(CNT_LOOKUP) == lookups, "the recovery lookup decides no request");
+  const ErrorLog& log = bench.model.error_log();
+  check(log.valid && log.type == LOG_UE_BODY && log.source == 0xFF && log.addr == 0, "logged as type 11, 0xFF, 0");
+  check((bench.model.irq_status() >> IRQ_UNCORRECTABLE) & 1, "uncorrectable class set in IRQ_STATUS");
+  check(bench.model.pending_requests() == 1, "the request waits");
+  check(bench.model.record(base + 7).state == DirState::I, "the region entry is gone");
+  check(bench.model.block_locked(base + 15) && !bench.model.block_locked(y), "the whole region is locked, nothing else");
+  check(bench.model.awaits(base + 3, 77), "every core is awaited for every block of the region");
+
+  // A request for a locked block parks, one for another region is served
+  Message locked = bench.request(OP_GETS, 10, base + 5, 1);
+  Decision parked = bench.decision(locked, HIT_NONE);
+  parked.parked = true;
+  decide_at(bench, locked, parked, bench.cycle + 1);
+  redecide(bench, bench.decision(gets, HIT_NONE), bench.cycle + 1);
+  auto served = send_llc(bench);
+  check(has_llc(served, LLC_READSEND, z, 9, GRANT_E), "the recovery lookup's request is served later");
+  bench.ack(OP_COMPACK, 9, z);
+
+  // Answers before the BackInv of their core are rejected
+  int tracker = 50;
+  Message early;
+  early.opcode = OP_WBDATA;
+  early.src = 3;
+  early.tracker = tracker;
+  early.gen = bench.gens[tracker];
+  early.addr = base + 2;
+  early.has_data = true;
+  bench.model.snoop_out(bench.cycle++, [&] {
+    Message first = snoops[0].msg;
+    first.tracker = tracker;
+    first.gen = bench.gens[tracker];
+    return first;
+  }());
+  uint32_t rejected = bench.model.counter(CNT_REJECT);
+  bench.model.response(bench.cycle++, early);
+  check(bench.model.counter(CNT_REJECT) == rejected + 1, "WbData before its core's BackInv rejected");
+  check(bench.count(Port::Llc) == 0, "and not written");
+  Message sent_zero = bench.ack_raw(OP_INVACK, 0, tracker, bench.gens[tracker], base, 0xffff);
+  (void)sent_zero;
+  check(bench.model.counter(CNT_REJECT) == rejected + 1, "InvAck after core 0's BackInv accepted");
+
+  std::vector<Message> rest = send_recovery(bench, tracker);
+  check(rest.size() == 127, "the other BackInvs sent");
+  check(bench.failures.empty(), "no recovery BackInv waits for an older transaction here");
+
+  // Core 3 writes back every block, then every core answers
+  for (int index = 0; index < 16; ++index) {
+    Message wb = early;
+    wb.addr = base + static_cast<Addr>(index);
+    wb.data[0] = 0x500 + static_cast<uint64_t>(index);
+    bench.model.response(bench.cycle++, wb);
+  }
+  check(bench.count(Port::Llc) == 16, "sixteen Writes");
+  send_llc(bench);
+  bench.ack_raw(OP_INVACK, 5, tracker, bench.gens[tracker], base, 0x0001);
+  check(bench.model.counter(CNT_REJECT) == rejected + 2, "InvAck with another mask rejected");
+  for (int core = 1; core < kCores; ++core) {
+    if (core == kCores - 1) {
+      check(bench.model.block_locked(base + 5), "locked until the 128th InvAck");
+    }
+    bench.ack_raw(OP_INVACK, core, tracker, bench.gens[tracker], base, 0xffff);
+  }
+  check(!bench.model.block_locked(base + 5), "lock released after the 128th InvAck");
+  bench.ack_raw(OP_INVACK, 9, tracker, bench.gens[tracker], base, 0xffff);
+  check(bench.model.counter(CNT_REJECT) == rejected + 3, "a duplicate InvAck rejected");
+
+  // The waiting request finds state I
+  redecide(bench, bench.decision(locked, HIT_NONE), bench.cycle + 1);
+  auto after = bench.send_all();
+  check(has_llc(after.llc, LLC_READSEND, base + 5, 10, GRANT_E), "a request of the recovered region finds I");
+  bench.ack(OP_COMPACK, 10, base + 5);
+  finish("recovery of a full dirty region", bench);
+}
+
+// Recovery BackInvs wait for an older grant of the region, and other entries of the region stay
+void recovery_behind_grant() {
+  Bench bench;
+  int set = 41;
+  Addr p = bench.addr(set, 0x30, 0);
+  Addr p2 = bench.addr(set, 0x30, 2);
+  Addr other_owner = bench.addr(set, 0x30, 5);
+  own(bench, 1, p, 1);
+  own(bench, 2, other_owner, 1);
+  bench.issue(OP_GETM, 1, p2, 2, HIT_REGION);
+  bench.send_all();
+  check(bench.model.active_transactions() == 1, "the extension waits for its CompAck");
+  bench.model.inject(bench.cycle, set, 3, p, true, 1, EccFault::Body);
+  bench.cycle += 2;
+
+  Addr z = bench.addr(set, 0x31, 0);
+  Message gets = bench.request(OP_GETS, 9, z, 1);
+  Addr base = region_base(p, 3);
+  decide_at(bench, gets, recovery(bench, gets, true, base, region_group_mask(base, 3)), bench.cycle + 6);
+  check(bench.failures.empty(), "recovery of core 1's region entry accepted");
+  check(bench.model.record(other_owner).str() == "R{2}", "core 2's region entry of the same region stays");
+  auto blocks = bench.model.region_blocks();
+  check(std::find(blocks.begin(), blocks.end(), other_owner) != blocks.end() &&
+            std::find(blocks.begin(), blocks.end(), p2) == blocks.end(),
+        "region bits of the recovered entry are gone, the other owner's stay");
+
+  // A BackInv before the older CompAck is caught
+  int tracker = 60;
+  std::vector<Message> sent;
+  auto snoops = bench.model.expectations(Port::Snoop);
+  Message first = snoops[5].msg;
+  first.tracker = tracker;
+  first.gen = bench.gens[tracker];
+  bench.model.snoop_out(bench.cycle++, first);
+  check(failed_with(bench, "before the older transaction"), "a recovery BackInv ahead of an older grant is caught");
+  size_t failures = bench.failures.size();
+  bench.ack(OP_COMPACK, 1, p2);
+  bench.cycle++;
+  send_recovery(bench, tracker);
+  check(bench.failures.size() == failures, "BackInvs after the CompAck are accepted");
+  for (int core = 0; core < kCores; ++core) {
+    bench.ack_raw(OP_INVACK, core, tracker, bench.gens[tracker], base, region_group_mask(base, 3));
+  }
+  check(bench.model.active_transactions() == 0, "recovery retired");
+  redecide(bench, bench.decision(gets, HIT_NONE), bench.cycle + 1);
+  complete(bench, {{9, z}});
+  bench.failures.erase(bench.failures.begin(), bench.failures.begin() + static_cast<long>(failures));
+  finish("recovery behind an older grant", bench);
+}
+
+// Both key copies lost: the way is invalidated, nothing is sent, the blocks are uncontained
+void key_loss_uncontained() {
+  Bench bench;
+  int set = 42;
+  Addr b0 = bench.addr(set, 0x50, 0);
+  Addr b1 = bench.addr(set, 0x50, 1);
+  own(bench, 2, b0, 1);
+  own(bench, 2, b1, 2);
+  bench.model.clear_error_log();
+  bench.model.inject(bench.cycle, set, 11, b1, true, 2, EccFault::Key);
+  bench.cycle += 2;
+
+  uint64_t at = bench.cycle + 6;
+  Addr c = bench.addr(set, 0x51, 0);
+  Addr d = bench.addr(set, 0x52, 0);
+  Message getm = bench.request(OP_GETM, 5, c, 1);
+  decide_at(bench, getm, key_loss(bench, getm), at);
+  check(bench.failures.empty(), "key loss decision accepted");
+  check(bench.outstanding_expectations_zero(), "no message for a lost key");
+  check(bench.model.counter(CNT_UNCORR) == 1 && bench.model.counter(CNT_DIRINV) == 0, "counted once, no invalidation");
+  check(bench.model.error_log().type == LOG_UE_KEY && bench.model.error_log().source == 0xFF,
+        "logged as uncontained, type 12");
+  auto lost = bench.model.uncontained_blocks();
+  check(lost.size() == 2 && lost[0] == std::min(b0, b1) && lost[1] == std::max(b0, b1), "both blocks uncontained");
+  check(bench.model.record(b0).state == DirState::I && bench.model.region_blocks().empty(), "nothing tracks them");
+
+  // The next lookup, one cycle later, still reads the lost key
+  Message gets = bench.request(OP_GETS, 6, d, 1);
+  decide_at(bench, gets, bench.decision(gets, HIT_NONE), at + 1);
+  check(bench.model.counter(CNT_UNCORR) == 2, "the lookup one cycle after counts the way again");
+  redecide(bench, bench.decision(getm, HIT_NONE), at + 5);
+  check(bench.model.counter(CNT_UNCORR) == 2, "a lookup issued four cycles after reads the way clean");
+  complete(bench, {{5, c}, {6, d}});
+  finish("key copies lost, uncontained", bench);
+}
+
+// The lowest uncorrectable way goes first, whatever its kind
+void lowest_way_first() {
+  Mode plain;
+  plain.rlog = 0;
+  {
+    Bench bench(plain);
+    int set = 43;
+    Addr x = bench.addr(set, 0x60);
+    Addr y = bench.addr(set, 0x61);
+    own(bench, 1, x, 1);
+    own(bench, 2, y, 1);
+    bench.model.inject(bench.cycle, set, 8, x, false, -1, EccFault::Body);
+    bench.model.inject(bench.cycle, set, 3, y, false, -1, EccFault::Key);
+    bench.cycle += 2;
+    Message msg = bench.request(OP_GETS, 9, bench.addr(set, 0x62), 1);
+    decide_at(bench, msg, recovery(bench, msg, false, x, block_bit(x)), bench.cycle + 6);
+    check(failed_with(bench, "both key copies"), "recovering way 8 ahead of the lost key in way 3 is caught");
+    std::printf("%-44s %s\n", "higher uncorrectable way taken first", "ok");
+  }
+  Bench bench(plain);
+  int set = 43;
+  Addr x = bench.addr(set, 0x60);
+  Addr y = bench.addr(set, 0x61);
+  own(bench, 1, x, 1);
+  own(bench, 2, y, 1);
+  bench.model.clear_error_log();
+  bench.model.inject(bench.cycle, set, 8, x, false, -1, EccFault::Body);
+  bench.model.inject(bench.cycle, set, 3, y, false, -1, EccFault::Key);
+  bench.cycle += 2;
+  Addr z = bench.addr(set, 0x62);
+  Message msg = bench.request(OP_GETS, 9, z, 1);
+  uint64_t at = bench.cycle + 6;
+  bench.model.request(at - 5, msg);
+  bench.model.decide(at, key_loss(bench, msg));
+  bench.model.decide(at + 1, recovery(bench, msg, false, x, block_bit(x)));
+  bench.cycle = at + 2;
+  check(bench.failures.empty(), "the lost key first, then the lost body, one lookup each");
+  check(bench.model.counter(CNT_UNCORR) == 2, "both lookups counted");
+  check(bench.model.error_log().type == LOG_UE_KEY && bench.model.error_log().logged == 2,
+        "both logged, the first as type 12");
+  auto snoops = bench.model.expectations(Port::Snoop);
+  check(snoops.size() == 128 && snoops[0].msg.mask == block_bit(x) && snoops[0].msg.addr == x,
+        "block recovery BackInvs carry the block's bit");
+  int tracker = 7;
+  send_recovery(bench, tracker);
+  Message wb;
+  wb.opcode = OP_WBDATA;
+  wb.src = 1;
+  wb.tracker = tracker;
+  wb.gen = bench.gens[tracker];
+  wb.addr = x;
+  wb.has_data = true;
+  bench.model.response(bench.cycle++, wb);
+  bench.send_all();
+  for (int core = 0; core < kCores; ++core) {
+    bench.ack_raw(OP_INVACK, core, tracker, bench.gens[tracker], x, block_bit(x));
+  }
+  bench.model.decide(bench.cycle++, bench.decision(msg, HIT_NONE));
+  complete(bench, {{9, z}});
+  finish("lowest uncorrectable way first", bench);
+}
+
+// Checks of the model that must fire, and the tracker shortage that excuses a lookup
+void uncorrectable_negative() {
+  {
+    Bench bench;
+    int set = 44;
+    Addr a = bench.addr(set, 0x70, 0);
+    own(bench, 1, a, 1);
+    bench.model.inject(bench.cycle, set, 0, a, true, 1, EccFault::Body);
+    bench.cycle += 2;
+    Message msg = bench.request(OP_GETS, 9, bench.addr(set, 0x71, 0), 1);
+    decide_at(bench, msg, bench.decision(msg, HIT_NONE), bench.cycle + 6);
+    check(failed_with(bench, "neither recovers"), "a decision that ignores an uncorrectable body is caught");
+  }
+  {
+    Bench bench;
+    int set = 44;
+    Addr a = bench.addr(set, 0x70, 0);
+    own(bench, 1, a, 1);
+    bench.model.inject(bench.cycle, set, 0, a, true, 1, EccFault::Body);
+    bench.cycle += 2;
+    Message msg = bench.request(OP_GETS, 9, bench.addr(set, 0x71, 0), 1);
+    decide_at(bench, msg, recovery(bench, msg, true, region_base(a, 3), 0x00ff), bench.cycle + 6);
+    check(failed_with(bench, "names another entry"), "a recovery with a wrong mask is caught");
+  }
+  {
+    Bench bench;
+    int set = 44;
+    Message msg = bench.request(OP_GETS, 9, bench.addr(set, 0x71, 0), 1);
+    decide_at(bench, msg, key_loss(bench, msg), bench.cycle + 6);
+    check(failed_with(bench, "knows none"), "a lost way where nothing was injected is caught");
+  }
+  {
+    Bench bench;
+    bench.model.inject(bench.cycle, 44, 0, bench.addr(44, 0x70, 0), true, 1, EccFault::Single);
+    check(failed_with(bench, "holds no region entry"), "an injection into an entry the model does not hold is caught");
+  }
+  std::printf("%-44s %s\n", "uncorrectable errors, checks that fire", "ok");
+
+  // With nearly every tracker busy, a lookup may park and leave the way
+  Bench bench;
+  int set = 45;
+  Addr a = bench.addr(set, 0x70, 0);
+  own(bench, 1, a, 1);
+  std::vector<std::pair<int, Addr>> busy;
+  for (int index = 0; index < 61; ++index) {
+    Addr fresh = bench.addr(100 + index, 0x80, 0);
+    bench.issue(OP_GETS, index % kCores, fresh, 3, HIT_NONE);
+    busy.push_back({index % kCores, fresh});
+  }
+  bench.send_all();
+  bench.model.inject(bench.cycle, set, 0, a, true, 1, EccFault::Body);
+  bench.cycle += 2;
+  Message msg = bench.request(OP_GETS, 9, bench.addr(set, 0x71, 0), 1);
+  Decision parked = bench.decision(msg, HIT_NONE);
+  parked.parked = true;
+  decide_at(bench, msg, parked, bench.cycle + 6);
+  check(bench.failures.empty(), "a lookup that finds no free tracker may leave the uncorrectable way");
+  for (const auto& [core, block] : busy) bench.ack(OP_COMPACK, core, block);
+  redecide(bench, recovery(bench, msg, true, region_base(a, 3), region_group_mask(a, 3)), bench.cycle + 1);
+  check(bench.failures.empty(), "a later lookup recovers it");
+  int tracker = 9;
+  send_recovery(bench, tracker);
+  for (int core = 0; core < kCores; ++core) {
+    bench.ack_raw(OP_INVACK, core, tracker, bench.gens[tracker], region_base(a, 3), region_group_mask(a, 3));
+  }
+  redecide(bench, bench.decision(msg, HIT_NONE), bench.cycle + 1);
+  complete(bench, {{9, msg.addr}});
+  finish("recovery deferred by a tracker shortage", bench);
+}
+
+// Request trackers accept an answer only in a cycle after their snoop to that core left
+void request_answers_after_snoop() {
+  Bench bench;
+  Addr a = bench.addr(46, 0x10, 0);
+  own(bench, 1, a, 1);
+  share(bench, 3, a, 1);
+  check(state(bench, a) == "S{1,3}", "two sharers");
+  bench.issue(OP_GETM, 2, a, 2, HIT_BLOCK);
+  auto invs = bench.model.expectations(Port::Snoop);
+  check(invs.size() == 2, "two Invs");
+  int tracker = 12;
+  int gen = bench.gens[tracker];
+  Message to3 = invs[0].msg.dst == 3 ? invs[0].msg : invs[1].msg;
+  Message to1 = invs[0].msg.dst == 1 ? invs[0].msg : invs[1].msg;
+  to3.tracker = to1.tracker = tracker;
+  to3.gen = to1.gen = gen;
+  bench.txn_binding[invs[0].txn_id] = {tracker, gen};
+  bench.model.snoop_out(bench.cycle++, to3);
+  uint32_t rejected = bench.model.counter(CNT_REJECT);
+  bench.ack_raw(OP_INVACK, 1, tracker, gen, a);
+  check(bench.model.counter(CNT_REJECT) == rejected + 1 && bench.model.error_log().type == LOG_ACK,
+        "InvAck before its Inv rejected as type 6");
+  check(bench.model.awaits(a, 1), "and still awaited");
+  bench.model.snoop_out(bench.cycle, to1);
+  bench.ack_raw(OP_INVACK, 1, tracker, gen, a);
+  check(bench.model.counter(CNT_REJECT) == rejected + 2, "InvAck in the cycle of its Inv rejected");
+  bench.ack_raw(OP_INVACK, 1, tracker, gen, a);
+  bench.ack_raw(OP_INVACK, 3, tracker, gen, a);
+  check(bench.model.counter(CNT_REJECT) == rejected + 2 && bench.count(Port::Llc) == 1, "later InvAcks accepted");
+  bench.addr_binding[a] = {tracker, gen};
+  bench.send_all();
+  bench.ack(OP_COMPACK, 2, a);
+
+  // Forward: FwdData and FwdAck in the cycle of the FwdGetS are rejected
+  bench.issue(OP_GETS, 4, a, 3, HIT_BLOCK);
+  auto fwd = bench.model.expectations(Port::Snoop);
+  check(fwd.size() == 1 && fwd[0].msg.opcode == OP_FWDGETS && fwd[0].msg.dst == 2, "FwdGetS to the owner");
+  tracker = 13;
+  gen = bench.gens[tracker];
+  Message snoop = fwd[0].msg;
+  snoop.tracker = tracker;
+  snoop.gen = gen;
+  bench.txn_binding[fwd[0].txn_id] = {tracker, gen};
+  bench.model.snoop_out(bench.cycle, snoop);
+  rejected = bench.model.counter(CNT_REJECT);
+  Message data;
+  data.opcode = OP_FWDDATA;
+  data.src = 2;
+  data.tracker = tracker;
+  data.gen = gen;
+  data.addr = a;
+  data.has_data = true;
+  bench.model.response(bench.cycle, data);
+  bench.ack_raw(OP_FWDACK, 2, tracker, gen, a, 0, true);
+  check(bench.model.counter(CNT_REJECT) == rejected + 2 && bench.count(Port::Llc) == 0,
+        "FwdData and FwdAck in the cycle of the FwdGetS rejected");
+  bench.model.response(bench.cycle++, data);
+  bench.ack_raw(OP_FWDACK, 2, tracker, gen, a, 0, true);
+  check(bench.model.counter(CNT_REJECT) == rejected + 2 && bench.count(Port::Llc) == 1, "later answers accepted");
+  bench.addr_binding[a] = {tracker, gen};
+  bench.send_all();
+  bench.ack(OP_COMPACK, 4, a);
+  finish("request answers after their snoop", bench);
+}
+
 int main() {
   std::printf("reference model tests\n");
   gets_on_invalid();
@@ -1083,6 +1653,15 @@ int main() {
   mode_sequence();
   mode_sequence_complete();
   address_map();
+  ecc_scrub_counts();
+  ecc_close_lookups();
+  ecc_rotation_and_rewrite();
+  recovery_full_region();
+  recovery_behind_grant();
+  key_loss_uncontained();
+  lowest_way_first();
+  uncorrectable_negative();
+  request_answers_after_snoop();
   std::printf("%d checks, %d failed\n", g_checks, g_errors);
   std::printf("TEST %s\n", g_errors ? "FAILED" : "PASSED");
   return g_errors ? 1 : 0;
