@@ -387,7 +387,8 @@ class RefModel {
   uint64_t retired_requests() const { return retired_requests_; }
   uint64_t decided_requests() const { return decided_requests_; }
 
-  // Region-bit invariant: every block under R{o} is held by o alone
+  // Blocks under a region bit R{o}, which no core other than o may hold (o itself may have dropped one after a
+  // recovery). Uncontained blocks are left out.
   std::vector<Addr> region_blocks() const;
 
   // Blocks whose tracking a key error removed, exempt from invariants and data checks

@@ -1627,6 +1627,66 @@ void request_answers_after_snoop() {
   finish("request answers after their snoop", bench);
 }
 
+// A flush step that finds an uncorrectable body recovers the entry in place of its eviction
+void recovery_in_flush_walk() {
+  Bench bench;
+  int set = 50;
+  Addr lost = bench.addr(set, 0x10, 1);
+  Addr kept = bench.addr(set, 0x11, 2);
+  own(bench, 1, lost, 1);
+  own(bench, 2, kept, 1);
+  bench.model.inject(bench.cycle, set, 4, lost, true, 1, EccFault::Body);
+  bench.model.inject(bench.cycle, set, 7, kept, true, 2, EccFault::Single);
+  bench.cycle += 2;
+  Mode next;
+  next.rlog = 2;
+  check(bench.model.mode_write(bench.cycle++, next, false), "MODE write accepted");
+  bench.model.tick(bench.cycle += 4);
+  check(bench.count(Port::Snoop) == 2 && bench.model.counter(CNT_DIRINV) == 2, "two flush evictions planned");
+
+  // The first step of the set recovers, the second evicts the other entry
+  Decision step;
+  step.set = set;
+  step.recover = true;
+  step.victim_region = true;
+  step.victim_addr = region_base(lost, 3);
+  step.victim_mask = region_group_mask(lost, 3);
+  bench.model.decide(bench.cycle += 6, step);
+  check(bench.failures.empty(), "recovering flush step accepted");
+  check(bench.count(Port::Snoop) == 129 && bench.model.counter(CNT_DIRINV) == 129,
+        "the eviction of the lost entry is replaced by 128 recovery BackInvs");
+  check(bench.model.counter(CNT_UNCORR) == 1 && bench.model.counter(CNT_CORR) == 1, "both errors counted once");
+  bench.model.decide(bench.cycle += 4, flush_step(set, true, region_base(kept, 3), 2));
+  bench.model.decide(bench.cycle += 4, flush_step(set + 1, false, 0, 0));
+  check(bench.model.counter(CNT_CORR) == 1 && bench.model.counter(CNT_UNCORR) == 1,
+        "later steps read the set clean, CNT_CORR " + std::to_string(bench.model.counter(CNT_CORR)));
+  check(bench.failures.size() == 1 && failed_with(bench, "does not hold"), "a step naming no entry is still caught");
+  bench.failures.clear();
+
+  // Every snoop answered, then the Flush
+  std::map<uint64_t, int> trackers;
+  int recovery_tracker = -1;
+  int eviction_tracker = -1;
+  for (const auto& exp : bench.model.expectations(Port::Snoop)) {
+    if (!trackers.count(exp.txn_id)) trackers[exp.txn_id] = 20 + static_cast<int>(trackers.size());
+    Message msg = send_flush_snoop(bench, exp, trackers[exp.txn_id], bench.cycle++);
+    (msg.mask == region_group_mask(lost, 3) ? recovery_tracker : eviction_tracker) = msg.tracker;
+  }
+  check(trackers.size() == 2, "one tracker for the recovery, one for the eviction");
+  for (int core = 0; core < kCores; ++core) {
+    bench.ack_raw(OP_INVACK, core, recovery_tracker, bench.gens[recovery_tracker], region_base(lost, 3),
+                  region_group_mask(lost, 3));
+  }
+  bench.ack_raw(OP_INVACK, 2, eviction_tracker, bench.gens[eviction_tracker], region_base(kept, 3), block_bit(kept));
+  check(bench.model.active_transactions() == 0, "every flush transaction retired");
+  LlcCommand flush;
+  flush.op = LLC_FLUSH;
+  bench.model.llc_request(bench.cycle++, flush);
+  bench.model.flush_done(bench.cycle++);
+  check(bench.model.commit(bench.cycle++), "the mode commits");
+  finish("recovery in the flush walk", bench);
+}
+
 int main() {
   std::printf("reference model tests\n");
   gets_on_invalid();
@@ -1662,6 +1722,7 @@ int main() {
   lowest_way_first();
   uncorrectable_negative();
   request_answers_after_snoop();
+  recovery_in_flush_walk();
   std::printf("%d checks, %d failed\n", g_checks, g_errors);
   std::printf("TEST %s\n", g_errors ? "FAILED" : "PASSED");
   return g_errors ? 1 : 0;
