@@ -380,6 +380,11 @@ bool RefModel::involved(const Entry& entry, uint64_t cycle) const {
   if (tracks_active_block(entry)) return true;
   for (const auto& [id, txn] : txns_) {
     if (txn.entries.count(entry.id)) return true;
+    if (txn.kind != Kind::Recover) continue;
+    int blocks = entry.region ? 1 << mode_.rlog : 1;
+    for (int index = 0; index < blocks; ++index) {
+      if (holds(txn, entry.addr + static_cast<Addr>(index))) return true;
+    }
   }
   for (const auto& retired : recently_retired_) {
     if (retired.cycle + kRetireWindow < cycle) continue;
@@ -729,6 +734,8 @@ void RefModel::maybe_retire(uint64_t txn_id, uint64_t cycle) {
     ++retired_requests_;
     occupancy_sum_ += cycle - txn.decided;
     if (retire_) retire_({txn.request_id, txn.opcode, txn.addr, txn.decided, cycle});
+  }
+  if (txn.kind == Kind::Request || txn.kind == Kind::Recover) {
     recently_retired_.push_back({cycle, txn.addr, txn.entries});
     while (!recently_retired_.empty() && recently_retired_.front().cycle + kRetireWindow < cycle) {
       recently_retired_.pop_front();
@@ -1647,7 +1654,7 @@ bool RefModel::trackers_may_be_full(uint64_t cycle) const {
   for (uint64_t retired : retire_cycles_) {
     if (retired + kRetireWindow >= cycle) ++recent;
   }
-  return txns_.size() + recent + 4 >= static_cast<size_t>(kTrackers);
+  return txns_.size() + recent + 5 >= static_cast<size_t>(kTrackers);
 }
 
 // The first lookup of a set after an uncorrectable error takes the lowest such way, whatever its request

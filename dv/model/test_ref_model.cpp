@@ -1121,10 +1121,10 @@ bool failed_with(const Bench& bench, const std::string& text) {
 }
 
 // Send the 128 BackInvs of a recovery, one cycle apart, and return them
-std::vector<Message> send_recovery(Bench& bench, int tracker) {
+std::vector<Message> send_recovery(Bench& bench, int tracker, Addr only = ~Addr{0}) {
   std::vector<Message> sent;
   for (const auto& exp : bench.model.expectations(Port::Snoop)) {
-    if (exp.msg.opcode != OP_BACKINV) continue;
+    if (exp.msg.opcode != OP_BACKINV || (only != ~Addr{0} && exp.msg.addr != only)) continue;
     Message msg = exp.msg;
     msg.tracker = tracker;
     msg.gen = bench.gens[tracker];
@@ -1687,6 +1687,56 @@ void recovery_in_flush_walk() {
   finish("recovery in the flush walk", bench);
 }
 
+// A region whose block is being recovered locks the owner's region entry, so a foldable victim is evicted
+void fold_target_under_recovery() {
+  Bench bench;
+  int set = 52;
+  Addr base = bench.addr(set, 0x200, 0);
+  Addr blk = bench.addr(set, 0x200, 2);
+  Addr shared = bench.addr(set, 0x200, 3);
+  own(bench, 1, base, 1);
+  share(bench, 2, blk, 1);
+  share(bench, 3, blk, 1);
+  bench.serve(OP_GETM, 1, blk, 2, HIT_BLOCK);
+  share(bench, 2, shared, 2);
+  share(bench, 3, shared, 2);
+  check(state(bench, blk) == "EM{1}" && state(bench, shared) == "S{2,3}", "setup: EM{1} and S{2,3} in core 1's region");
+  for (int way = bench.model.set_occupancy(set); way < kWays; ++way) {
+    own(bench, 20 + way, bench.addr(set, 0x400 + static_cast<uint32_t>(way), 0), 1);
+  }
+  check(bench.model.set_occupancy(set) == kWays, "set full");
+  bench.model.inject(bench.cycle, set, 5, shared, false, -1, EccFault::Body);
+  bench.cycle += 2;
+
+  // Recover the shared block, then fill the freed way
+  Addr first = bench.addr(set, 0x500, 0);
+  Message gets = bench.request(OP_GETS, 50, first, 1);
+  decide_at(bench, gets, recovery(bench, gets, false, shared, block_bit(shared)), bench.cycle + 6);
+  redecide(bench, bench.decision(gets, HIT_NONE), bench.cycle + 1);
+
+  // The next miss evicts the foldable block entry while the region is locked
+  Addr second = bench.addr(set, 0x501, 0);
+  Message getm = bench.request(OP_GETM, 51, second, 1);
+  Decision d = bench.decision(getm, HIT_NONE);
+  d.evict = true;
+  d.victim_addr = blk;
+  d.victim_owner = 1;
+  decide_at(bench, getm, d, bench.cycle + 1);
+  check(bench.failures.empty(), "evicting instead of folding into a region entry under recovery is accepted");
+  auto llc = send_llc(bench);
+  check(llc.size() == 2, "both misses served");
+  int tracker = 33;
+  auto sent = send_recovery(bench, tracker, shared);
+  check(sent.size() == 128, "128 recovery BackInvs");
+  for (const auto& msg : sent) {
+    bench.ack_raw(OP_INVACK, msg.dst, tracker, bench.gens[tracker], shared, block_bit(shared));
+  }
+  bench.answer(bench.send_all());
+  bench.ack(OP_COMPACK, 50, first);
+  bench.ack(OP_COMPACK, 51, second);
+  finish("fold target under recovery", bench);
+}
+
 int main() {
   std::printf("reference model tests\n");
   gets_on_invalid();
@@ -1723,6 +1773,7 @@ int main() {
   uncorrectable_negative();
   request_answers_after_snoop();
   recovery_in_flush_walk();
+  fold_target_under_recovery();
   std::printf("%d checks, %d failed\n", g_checks, g_errors);
   std::printf("TEST %s\n", g_errors ? "FAILED" : "PASSED");
   return g_errors ? 1 : 0;
