@@ -170,7 +170,9 @@ std::string Decision::str() const {
     out << (fold ? " fold " : " evict ") << (victim_region ? "region " : "block ") << hex(victim_addr) << " owner "
         << victim_owner << " mask " << hex(victim_mask);
   }
-  if (recover) out << " recover " << (victim_region ? "region " : "block ") << hex(victim_addr) << " mask " << hex(victim_mask);
+  if (recover) {
+    out << " recover " << (victim_region ? "region " : "block ") << hex(victim_addr) << " mask " << hex(victim_mask);
+  }
   if (uncontained) out << " uncontained";
   return out.str();
 }
@@ -473,7 +475,8 @@ int RefModel::set_occupancy(int set) const { return static_cast<int>(sets_[set].
 void RefModel::inject(uint64_t cycle, int set, int way, Addr addr, bool region, int owner, EccFault fault) {
   addr &= kBlockAddrMask;
   if (set < 0 || set >= kSets || way < 0 || way >= kWays) {
-    fail(cycle, "error injected into set " + std::to_string(set) + " way " + std::to_string(way) + ", outside the array");
+    fail(cycle,
+         "error injected into set " + std::to_string(set) + " way " + std::to_string(way) + ", outside the array");
     return;
   }
   if (map_address(addr, mode_.rlog, mode_.hash).set != set) {
@@ -486,7 +489,8 @@ void RefModel::inject(uint64_t cycle, int set, int way, Addr addr, bool region, 
   int index = region ? find_own_region(entries, addr, owner) : find_block_entry(entries, addr);
   if (index < 0) {
     fail(cycle, "error injected into way " + std::to_string(way) + " of set " + std::to_string(set) +
-                    ", where the model holds no " + (region ? "region entry of core " + std::to_string(owner) : "block entry") +
+                    ", where the model holds no " +
+                    (region ? "region entry of core " + std::to_string(owner) : "block entry") +
                     " for " + hex(addr));
     return;
   }
@@ -1027,8 +1031,8 @@ void RefModel::response(uint64_t cycle, const Message& msg) {
       break;
     case OP_INVACK:
       if (txn->kind == Kind::Request) {
-        accepted = !txn->forward && txn->pending[src] && answers_sent_snoop(*txn, src, cycle) && msg.addr == txn->addr &&
-                   msg.mask == 0;
+        accepted = !txn->forward && txn->pending[src] && answers_sent_snoop(*txn, src, cycle) &&
+                   msg.addr == txn->addr && msg.mask == 0;
       } else if (txn->kind == Kind::EvictBlock || txn->kind == Kind::Recover) {
         accepted = txn->pending[src] && answers_sent_snoop(*txn, src, cycle) && msg.addr == txn->addr &&
                    msg.mask == txn->evict_mask;
@@ -1043,8 +1047,8 @@ void RefModel::response(uint64_t cycle, const Message& msg) {
       }
       break;
     case OP_FWDACK:
-      accepted = txn->kind == Kind::Request && txn->forward && txn->pending[src] && answers_sent_snoop(*txn, src, cycle) &&
-                 msg.addr == txn->addr;
+      accepted = txn->kind == Kind::Request && txn->forward && txn->pending[src] &&
+                 answers_sent_snoop(*txn, src, cycle) && msg.addr == txn->addr;
       if (accepted) {
         txn->pending[src] = false;
         txn->fwd_ack = true;
@@ -1056,8 +1060,8 @@ void RefModel::response(uint64_t cycle, const Message& msg) {
       }
       break;
     case OP_FWDDATA:
-      accepted = txn->kind == Kind::Request && txn->forward && txn->pending[src] && answers_sent_snoop(*txn, src, cycle) &&
-                 msg.addr == txn->addr;
+      accepted = txn->kind == Kind::Request && txn->forward && txn->pending[src] &&
+                 answers_sent_snoop(*txn, src, cycle) && msg.addr == txn->addr;
       if (accepted) {
         LlcCommand write;
         write.op = LLC_WRITE;
@@ -1068,7 +1072,8 @@ void RefModel::response(uint64_t cycle, const Message& msg) {
       break;
     case OP_WBDATA:
       if (txn->kind == Kind::EvictBlock) {
-        accepted = txn->owner == src && txn->pending[src] && answers_sent_snoop(*txn, src, cycle) && msg.addr == txn->addr;
+        accepted = txn->owner == src && txn->pending[src] && answers_sent_snoop(*txn, src, cycle) &&
+                   msg.addr == txn->addr;
       } else if (txn->kind == Kind::Recover) {
         accepted = txn->pending[src] && answers_sent_snoop(*txn, src, cycle) &&
                    group_base(msg.addr) == group_base(txn->addr) && (block_bit(msg.addr) & txn->evict_mask);
@@ -1107,9 +1112,8 @@ void RefModel::decide(uint64_t cycle, const Decision& d) {
   // Count what the lookup read and take its lowest uncorrectable way
   bool took = false;
   if (!faults_.empty()) {
-    faults_.erase(std::remove_if(faults_.begin(), faults_.end(),
-                                 [&](const Fault& fault) { return fault.rewritten && fault.rewrite_issue + 3 <= issue; }),
-                  faults_.end());
+    auto gone = [&](const Fault& fault) { return fault.rewritten && fault.rewrite_issue + 3 <= issue; };
+    faults_.erase(std::remove_if(faults_.begin(), faults_.end(), gone), faults_.end());
     if (set >= 0 && set < kSets) count_ecc(issue, set);
   }
   if (!faults_.empty() || d.recover || d.uncontained) took = take_uncorrectable(cycle, issue, set, d);
@@ -1681,12 +1685,17 @@ bool RefModel::take_uncorrectable(uint64_t cycle, uint64_t issue, int set, const
   if (!d.recover && !d.uncontained) {
     // A recovery that finds no free tracker leaves the set alone, and its request waits
     if (!key && d.parked && trackers_may_be_full(cycle)) return false;
-    fail(cycle, "decision " + d.str() + " neither " + (key ? "invalidates" : "recovers") + " the uncorrectable" + where);
+    fail(cycle,
+         "decision " + d.str() + " neither " + (key ? "invalidates" : "recovers") + " the uncorrectable" + where);
     return false;
   }
   if (d.recover && d.uncontained) fail(cycle, "decision " + d.str() + " both recovers and reports an uncontained way");
-  if (key && !d.uncontained) fail(cycle, "decision " + d.str() + " recovers, where both key copies of" + where + " are lost");
-  if (!key && !d.recover) fail(cycle, "decision " + d.str() + " reports an uncontained way, where" + where + " lost its body only");
+  if (key && !d.uncontained) {
+    fail(cycle, "decision " + d.str() + " recovers, where both key copies of" + where + " are lost");
+  }
+  if (!key && !d.recover) {
+    fail(cycle, "decision " + d.str() + " reports an uncontained way, where" + where + " lost its body only");
+  }
   if (!d.parked && is_request(d.opcode)) {
     fail(cycle, "decision " + d.str() + " takes an uncorrectable way and still decides its request");
   }

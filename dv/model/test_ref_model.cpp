@@ -1165,11 +1165,13 @@ void ecc_scrub_counts() {
   }
   check(bench.model.counter(CNT_UNCORR) == 0, "no uncorrectable count for single errors");
   const ErrorLog& log = bench.model.error_log();
-  check(log.valid && log.type == LOG_CORRECTED && log.source == 0xFF && log.addr == 0 && log.overflow && log.logged == 3,
+  check(log.valid && log.type == LOG_CORRECTED && log.source == 0xFF && log.addr == 0 && log.overflow &&
+            log.logged == 3,
         "three corrected records, the first kept with type 10, source 0xFF and address 0");
   check(((bench.model.irq_status() >> IRQ_CORRECTED) & 1) && !((bench.model.irq_status() >> IRQ_UNCORRECTABLE) & 1),
         "corrected class set in IRQ_STATUS, uncorrectable class clear");
-  check(bench.model.record(a).str() == "R{1}" && bench.model.record(c).str() == "R{3}", "a corrected entry keeps its state");
+  check(bench.model.record(a).str() == "R{1}" && bench.model.record(c).str() == "R{3}",
+        "a corrected entry keeps its state");
   complete(bench, served);
   finish("single errors, lookups four cycles apart", bench);
 }
@@ -1196,8 +1198,9 @@ void ecc_close_lookups() {
     bench.model.decide(at + static_cast<uint64_t>(step), bench.decision(msg, HIT_NONE));
   }
   bench.cycle = at + 5;
-  check(bench.model.counter(CNT_CORR) == 3, "lookups issued one and two cycles after the write-back count the way again, "
-                                              "CNT_CORR " + std::to_string(bench.model.counter(CNT_CORR)) + ", expected 3");
+  check(bench.model.counter(CNT_CORR) == 3,
+        "lookups issued one and two cycles after the write-back count the way again, CNT_CORR " +
+            std::to_string(bench.model.counter(CNT_CORR)) + ", expected 3");
   complete(bench, served);
   finish("single error, lookups one cycle apart", bench);
 }
@@ -1275,7 +1278,8 @@ void recovery_full_region() {
   check((bench.model.irq_status() >> IRQ_UNCORRECTABLE) & 1, "uncorrectable class set in IRQ_STATUS");
   check(bench.model.pending_requests() == 1, "the request waits");
   check(bench.model.record(base + 7).state == DirState::I, "the region entry is gone");
-  check(bench.model.block_locked(base + 15) && !bench.model.block_locked(y), "the whole region is locked, nothing else");
+  check(bench.model.block_locked(base + 15) && !bench.model.block_locked(y),
+        "the whole region is locked, nothing else");
   check(bench.model.awaits(base + 3, 77), "every core is awaited for every block of the region");
 
   // A request for a locked block parks, one for another region is served
