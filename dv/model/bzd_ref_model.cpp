@@ -879,6 +879,10 @@ void RefModel::match(Port port, uint64_t cycle, const Message* msg, const LlcCom
       txn.sent_at[msg->dst] = cycle;
     }
     if (port == Port::Snoop && txn.kind == Kind::Recover) {
+      if (cycle < txn.decided + kRecoveryHold) {
+        fail(cycle, "recovery BackInv " + seen + " only " + std::to_string(cycle - txn.decided) +
+                        " cycles after the recovery's decision");
+      }
       for (const auto& [id, retired] : txn.blockers) {
         if (retired < cycle) continue;
         auto older = txns_.find(id);

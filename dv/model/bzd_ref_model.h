@@ -35,6 +35,10 @@ constexpr uint64_t kStopWindow = 3;
 // Cycles after its last acknowledgement during which a transaction may still hold its locks in the slice
 constexpr uint64_t kRetireWindow = 16;
 
+// Cycles from a recovery's decision before its first BackInv may leave (interface specification, "Uncorrectable
+// errors")
+constexpr uint64_t kRecoveryHold = 512;
+
 using Addr = uint64_t;
 using CoreSet = std::bitset<kCores>;
 using BlockData = std::array<uint64_t, kBlockWords>;

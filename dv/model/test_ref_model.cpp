@@ -1120,9 +1120,10 @@ bool failed_with(const Bench& bench, const std::string& text) {
   return false;
 }
 
-// Send the 128 BackInvs of a recovery, one cycle apart, and return them
+// Send the 128 BackInvs of a recovery after its hold, one cycle apart, and return them
 std::vector<Message> send_recovery(Bench& bench, int tracker, Addr only = ~Addr{0}) {
   std::vector<Message> sent;
+  bench.cycle += kRecoveryHold;
   for (const auto& exp : bench.model.expectations(Port::Snoop)) {
     if (exp.msg.opcode != OP_BACKINV || (only != ~Addr{0} && exp.msg.addr != only)) continue;
     Message msg = exp.msg;
@@ -1307,6 +1308,9 @@ void recovery_full_region() {
     first.gen = bench.gens[tracker];
     return first;
   }());
+  check(bench.failures.size() == 1 && failed_with(bench, "cycles after the recovery's decision"),
+        "a recovery BackInv sooner than 512 cycles after the decision is caught");
+  bench.failures.clear();
   uint32_t rejected = bench.model.counter(CNT_REJECT);
   bench.model.response(bench.cycle++, early);
   check(bench.model.counter(CNT_REJECT) == rejected + 1, "WbData before its core's BackInv rejected");
@@ -1381,8 +1385,10 @@ void recovery_behind_grant() {
   Message first = snoops[5].msg;
   first.tracker = tracker;
   first.gen = bench.gens[tracker];
+  bench.cycle += kRecoveryHold;
   bench.model.snoop_out(bench.cycle++, first);
-  check(failed_with(bench, "before the older transaction"), "a recovery BackInv ahead of an older grant is caught");
+  check(bench.failures.size() == 1 && failed_with(bench, "before the older transaction"),
+        "a recovery BackInv ahead of an older grant is caught");
   size_t failures = bench.failures.size();
   bench.ack(OP_COMPACK, 1, p2);
   bench.cycle++;
@@ -1667,7 +1673,8 @@ void recovery_in_flush_walk() {
   check(bench.failures.size() == 1 && failed_with(bench, "does not hold"), "a step naming no entry is still caught");
   bench.failures.clear();
 
-  // Every snoop answered, then the Flush
+  // Every snoop answered after the recovery's hold, then the Flush
+  bench.cycle += kRecoveryHold;
   std::map<uint64_t, int> trackers;
   int recovery_tracker = -1;
   int eviction_tracker = -1;
@@ -1741,6 +1748,53 @@ void fold_target_under_recovery() {
   finish("fold target under recovery", bench);
 }
 
+// After a recovery takes core 1's region entry, core 1's block entry of that region stays, and its own Get is stale
+void owner_get_after_recovery() {
+  Bench bench;
+  int set = 53;
+  Addr blk = foldable_set(bench, set);
+  Addr base = region_base(blk, 3);
+  bench.model.inject(bench.cycle, set, 0, base, true, 1, EccFault::Body);
+  bench.cycle += 2;
+  Message fresh = bench.request(OP_PUTS, 70, bench.addr(set, 0x600, 0), 1);
+  decide_at(bench, fresh, recovery(bench, fresh, true, base, region_group_mask(base, 3)), bench.cycle + 6);
+
+  // Core 1 asks for its block while the recovery holds it, and waits
+  Message gets = bench.request(OP_GETS, 1, blk, 3);
+  Decision parked = bench.decision(gets, HIT_BLOCK);
+  parked.parked = true;
+  decide_at(bench, gets, parked, bench.cycle + 1);
+  Decision put = bench.decision(fresh, HIT_NONE);
+  put.stale = true;
+  redecide(bench, put, bench.cycle + 1);
+  check(bench.failures.empty(), "the Put of the recovery lookup is decided later as stale");
+
+  int tracker = 44;
+  auto sent = send_recovery(bench, tracker);
+  for (const auto& msg : sent) {
+    bench.ack_raw(OP_INVACK, msg.dst, tracker, bench.gens[tracker], base, region_group_mask(base, 3));
+  }
+  check(bench.model.active_transactions() == 0 && state(bench, blk) == "EM{1}",
+        "the block entry EM{1} of the recovered region stays, got " + state(bench, blk));
+
+  // The waiting GetS and a later GetM from core 1 find core 1 recorded as owner
+  uint32_t stale = bench.model.counter(CNT_STALE);
+  Decision decided = bench.decision(gets, HIT_BLOCK);
+  decided.stale = true;
+  redecide(bench, decided, bench.cycle + 1);
+  auto first = send_llc(bench);
+  check(has_llc(first, LLC_READSEND, blk, 1, GRANT_E), "GetS from the recorded owner gets ReadSend E");
+  bench.ack(OP_COMPACK, 1, blk);
+  bench.issue(OP_GETM, 1, blk, 4, HIT_BLOCK, true);
+  auto second = send_llc(bench);
+  check(has_llc(second, LLC_READSEND, blk, 1, GRANT_M), "GetM from the recorded owner gets ReadSend M");
+  bench.ack(OP_COMPACK, 1, blk);
+  check(bench.model.counter(CNT_STALE) == stale + 2 && bench.model.error_log().valid, "both counted stale");
+  check(state(bench, blk) == "EM{1}", "the record is unchanged");
+  bench.send_all();
+  finish("owner Get after a recovery", bench);
+}
+
 int main() {
   std::printf("reference model tests\n");
   gets_on_invalid();
@@ -1778,6 +1832,7 @@ int main() {
   request_answers_after_snoop();
   recovery_in_flush_walk();
   fold_target_under_recovery();
+  owner_get_after_recovery();
   std::printf("%d checks, %d failed\n", g_checks, g_errors);
   std::printf("TEST %s\n", g_errors ? "FAILED" : "PASSED");
   return g_errors ? 1 : 0;
