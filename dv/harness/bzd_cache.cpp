@@ -65,7 +65,7 @@ void Cache::make_room(Addr keep) {
 // Check the block against the last store, then write a fresh value
 void Cache::do_store(Addr addr, int word) {
   auto golden = env_.golden.emplace(addr, LlcBank::initial(addr)).first;
-  if (data_[addr] != golden->second) {
+  if (data_[addr] != golden->second && !env_.exempt(addr)) {
     env_.fail("core " + std::to_string(id_) + " stores into block " + hex(addr) + " holding stale data");
   }
   data_[addr][word] = (static_cast<uint64_t>(id_) << 56) | env_.unique_value();
@@ -78,7 +78,7 @@ bool Cache::load(Addr addr, int latency) {
   if (busy(addr)) return false;
   if (holds(addr)) {
     auto golden = env_.golden.emplace(addr, LlcBank::initial(addr)).first;
-    if (data_[addr] != golden->second) {
+    if (data_[addr] != golden->second && !env_.exempt(addr)) {
       env_.fail("core " + std::to_string(id_) + " load of block " + hex(addr) + " does not return the last store");
     }
     touched_[addr] = env_.cycle();
@@ -274,7 +274,7 @@ void Cache::serve_elsewhere(const Message& error) {
   if (holds(addr)) set_line(addr, LineState::I);
   auto golden = env_.golden.emplace(addr, LlcBank::initial(addr)).first;
   BlockData memory = env_.llc.read(addr);
-  if (memory != golden->second) {
+  if (memory != golden->second && !env_.exempt(addr)) {
     env_.fail(who + "re-sent " + opcode_name(served.opcode) + " of " + hex(addr) +
               " finds memory without the last store after the flush");
   }
@@ -327,7 +327,7 @@ void Cache::fill(const Message& msg, bool grant_only) {
   Addr addr = miss.addr;
   std::string who = "core " + std::to_string(id_) + " ";
   if (grant_only) {
-    if (miss.opcode != OP_UPGRADE || state(addr) != LineState::S) {
+    if ((miss.opcode != OP_UPGRADE || state(addr) != LineState::S) && !env_.exempt(addr)) {
       env_.fail(who + "got GrantM without an Upgrade from S: " + msg.str());
     }
     if (msg.grant != GRANT_M) env_.fail(who + "got GrantM without grant M");
@@ -337,7 +337,7 @@ void Cache::fill(const Message& msg, bool grant_only) {
     bool grant_ok = want_m ? msg.grant == GRANT_M : (msg.grant == GRANT_S || msg.grant == GRANT_E);
     if (!grant_ok) env_.fail(who + "got a grant that does not fit its " + opcode_name(miss.opcode) + ": " + msg.str());
     auto golden = env_.golden.emplace(addr, LlcBank::initial(addr)).first;
-    if (msg.data != golden->second) {
+    if (msg.data != golden->second && !env_.exempt(addr)) {
       env_.fail(who + opcode_name(miss.opcode) + " of block " + hex(addr) + " returned data that is not the last store");
     }
     LineState next = msg.grant == GRANT_M ? LineState::M : msg.grant == GRANT_E ? LineState::E : LineState::S;
@@ -402,7 +402,9 @@ void Cache::snoop(const Message& msg) {
   switch (msg.opcode) {
     case OP_INV: {
       LineState current = state(addr);
-      if (current == LineState::E || current == LineState::M) env_.fail(who + "got Inv while holding E or M: " + msg.str());
+      if ((current == LineState::E || current == LineState::M) && !env_.exempt(addr)) {
+        env_.fail(who + "got Inv while holding E or M: " + msg.str());
+      }
       if (current != LineState::I) {
         set_line(addr, LineState::I);
         former_.push_back(addr);
@@ -444,7 +446,7 @@ void Cache::snoop(const Message& msg) {
         if (!exclusive) to_home(OP_FWDDATA, addr, wb->second.data);
         wb->second.dirty = false;
         ack.data_sent = true;
-      } else if (current == LineState::S) {
+      } else if (current == LineState::S && !env_.exempt(addr)) {
         env_.fail(who + "got a forward while holding only S: " + msg.str());
       }
       break;

@@ -8,6 +8,7 @@
 #include "Vbzd_top.h"
 #include "Vbzd_top__Dpi.h"
 #include "bzd_regs.h"
+#include "svdpi.h"
 #include "verilated.h"
 
 namespace bzd {
@@ -54,6 +55,86 @@ BlockData read_block(const VlWide<16>& wide) {
   return data;
 }
 
+// SECDED code of the array. Data bit i takes the i-th odd-weight column of weight 3 and above, in order of weight
+// and then of value, and check bit j has the column 1 << j.
+class Secded {
+ public:
+  explicit Secded(int data_bits) : data_bits_(data_bits) {
+    int r = 1;
+    while ((1 << r) < data_bits + r + 1) ++r;
+    check_bits_ = r + 1;
+    for (int weight = 3; static_cast<int>(columns_.size()) < data_bits; weight += 2) {
+      for (uint32_t value = 0; value < (1u << check_bits_); ++value) {
+        if (__builtin_popcount(value) == weight && static_cast<int>(columns_.size()) < data_bits) {
+          columns_.push_back(value);
+        }
+      }
+    }
+  }
+
+  int width() const { return data_bits_ + check_bits_; }
+
+  // Correct a codeword in place, data bits first and check bits above them
+  EccResult decode(std::vector<int>& code) const {
+    uint32_t syndrome = 0;
+    for (int bit = 0; bit < check_bits_; ++bit) syndrome |= static_cast<uint32_t>(code[data_bits_ + bit] & 1) << bit;
+    for (int bit = 0; bit < data_bits_; ++bit) {
+      if (code[bit]) syndrome ^= columns_[bit];
+    }
+    if (syndrome == 0) return EccResult::Clean;
+    if (__builtin_popcount(syndrome) == 1) return EccResult::Corrected;
+    for (int bit = 0; bit < data_bits_; ++bit) {
+      if (columns_[bit] == syndrome) {
+        code[bit] ^= 1;
+        return EccResult::Corrected;
+      }
+    }
+    return EccResult::Uncorrectable;
+  }
+
+ private:
+  int data_bits_;
+  int check_bits_ = 0;
+  std::vector<uint32_t> columns_;
+};
+
+const Secded& key_code() {
+  static const Secded code(27);
+  return code;
+}
+
+const Secded& body_code() {
+  static const Secded code(129);
+  return code;
+}
+
+// Word bits of the three codewords
+constexpr int kKeyABit = 0;
+constexpr int kKeyBBit = 34;
+constexpr int kBodyBit = 68;
+constexpr int kEntryBits = 206;
+
+int array_bank(int set) { return (set ^ (set >> 2) ^ (set >> 4) ^ (set >> 6) ^ (set >> 8)) & 3; }
+
+int array_row(int set) { return (set >> 2) & 0xff; }
+
+const char* ecc_result_name(EccResult result) {
+  switch (result) {
+    case EccResult::Clean: return "clean";
+    case EccResult::Corrected: return "corrected";
+    default: return "uncorrectable";
+  }
+}
+
+const char* fault_name(EccFault fault) {
+  switch (fault) {
+    case EccFault::Single: return "single bit";
+    case EccFault::KeyCopy: return "two bits in one key copy";
+    case EccFault::Body: return "two body bits";
+    default: return "two bits in each key copy";
+  }
+}
+
 uint64_t mix(uint64_t value) {
   value ^= value >> 33;
   value *= 0xff51afd7ed558ccdULL;
@@ -63,6 +144,15 @@ uint64_t mix(uint64_t value) {
 }
 
 }  // namespace
+
+std::string WayContents::str() const {
+  std::string text = std::string("key A ") + ecc_result_name(key_a) + ", key B " + ecc_result_name(key_b) + ", body " +
+                     ecc_result_name(body);
+  if (key_lost) return text + ", key lost";
+  if (!valid) return text + ", invalid";
+  if (region) return text + ", region " + hex(addr) + " owner " + std::to_string(owner) + " presence " + hex(presence);
+  return text + ", block " + hex(addr) + (em ? " EM, " : " S, ") + std::to_string(sharers.count()) + " sharers";
+}
 
 // Hexadecimal text of a value, for messages
 std::string hex(uint64_t value) {
@@ -390,6 +480,12 @@ void Env::process_edge() {
       looked_up_.erase(key);
       accept_cycles_.erase(key);
     }
+    if (d.set >= 0 && d.set < kSets) set_last_decision_[static_cast<size_t>(d.set)] = cycle_;
+    auto open = open_requests_.find(key);
+    if (!d.parked && open != open_requests_.end()) {
+      --set_open_[static_cast<size_t>(open->second)];
+      open_requests_.erase(open);
+    }
     model.decide(cycle_, d);
     if (decision_hook) decision_hook(d);
     dirty_blocks_.insert(d.addr);
@@ -458,8 +554,14 @@ void Env::process_edge() {
       note_progress();
       const Message& msg = request_in_.msg;
       if (verbose) std::printf("%8llu request in %s\n", (unsigned long long)cycle_, msg.str().c_str());
-      accept_cycles_[std::make_tuple(msg.opcode, msg.src, msg.txn, msg.addr)] = request_in_.head_cycle;
+      auto key = std::make_tuple(msg.opcode, msg.src, msg.txn, msg.addr);
+      accept_cycles_[key] = request_in_.head_cycle;
       model.request(cycle_, msg);
+      AddressMap map = map_address(msg.addr, model.mode().rlog, model.mode().hash);
+      if (is_request(msg.opcode) && msg.src < kCores && map.home == knobs.home_id && !open_requests_.count(key)) {
+        open_requests_[key] = map.set;
+        ++set_open_[static_cast<size_t>(map.set)];
+      }
     }
   }
   if (sample_.response_in) {
@@ -470,7 +572,9 @@ void Env::process_edge() {
       if (verbose) std::printf("%8llu response in %s\n", (unsigned long long)cycle_, response_in_.msg.str().c_str());
       uint32_t rejected = model.counter(CNT_REJECT);
       model.response(cycle_, response_in_.msg);
-      int64_t delay = model.counter(CNT_REJECT) == rejected ? ack_delay.accepted(cycle_, response_in_.msg) : -1;
+      bool accepted = model.counter(CNT_REJECT) == rejected;
+      if (response_hook) response_hook(response_in_.msg, accepted);
+      int64_t delay = accepted ? ack_delay.accepted(cycle_, response_in_.msg) : -1;
       if (delay > static_cast<int64_t>(kAckDelayLimit)) {
         fail(response_in_.msg.str() + " accepted " + std::to_string(delay) + " cycles after its snoop or grant, " +
              std::to_string(kAckDelayLimit) + " allowed");
@@ -719,6 +823,9 @@ void Env::restart(int cycles) {
   response_in_ = Inbound{};
   snoop_credit_times_.clear();
   response_credit_times_.clear();
+  open_requests_.clear();
+  std::fill(set_open_.begin(), set_open_.end(), 0);
+  exempt_.clear();
   model.reset();
   reset(cycles);
 }
@@ -795,6 +902,7 @@ void Env::line_changed(int core, Addr addr) {
 }
 
 void Env::check_block(Addr addr) {
+  if (exempt(addr)) return;
   int writers = 0;
   int holders = 0;
   CoreSet cores;
@@ -921,6 +1029,163 @@ bool Env::inject_hostile_response(int kind, int core) {
   return true;
 }
 
+// Directory array access through the macro models
+
+// Scope of the macro that holds way w of set s (array notes, "Error injection")
+void* Env::macro_scope(int set, int way) {
+  int bank = array_bank(set);
+  auto found = macro_scopes_.find({way, bank});
+  if (found != macro_scopes_.end()) return found->second;
+  std::string path = "bzd_top.u_dirarray.gen_way[" + std::to_string(way) + "].u_way.gen_bank[" + std::to_string(bank) +
+                     "].u_ram.gen_macro.gen_row[0].gen_column[0].u_macro";
+  svScope scope = svGetScopeFromName(("TOP." + path).c_str());
+  if (!scope) scope = svGetScopeFromName(path.c_str());
+  if (!scope) fail("no scope " + path + " for the macro model's DPI functions");
+  macro_scopes_[{way, bank}] = scope;
+  return scope;
+}
+
+int Env::peek_bit(int set, int way, int bit) {
+  void* scope = macro_scope(set, way);
+  if (!scope) return 0;
+  svSetScope(scope);
+  return static_cast<int>(fakeram7_256x256_peek_bit(static_cast<unsigned>(array_row(set)), static_cast<unsigned>(bit)));
+}
+
+void Env::flip_bit(int set, int way, int bit) {
+  void* scope = macro_scope(set, way);
+  if (!scope) return;
+  svSetScope(scope);
+  fakeram7_256x256_inject_flip(static_cast<unsigned>(array_row(set)), static_cast<unsigned>(bit));
+}
+
+// Decode a way as the array does: key copy A unless it is uncorrectable, then copy B
+WayContents Env::peek_way(int set, int way) {
+  std::vector<int> word(kEntryBits);
+  for (int bit = 0; bit < kEntryBits; ++bit) word[static_cast<size_t>(bit)] = peek_bit(set, way, bit);
+  std::vector<int> key_a(word.begin() + kKeyABit, word.begin() + kKeyABit + key_code().width());
+  std::vector<int> key_b(word.begin() + kKeyBBit, word.begin() + kKeyBBit + key_code().width());
+  std::vector<int> body(word.begin() + kBodyBit, word.begin() + kBodyBit + body_code().width());
+  WayContents way_contents;
+  way_contents.key_a = key_code().decode(key_a);
+  way_contents.key_b = key_code().decode(key_b);
+  way_contents.body = body_code().decode(body);
+  way_contents.key_lost =
+      way_contents.key_a == EccResult::Uncorrectable && way_contents.key_b == EccResult::Uncorrectable;
+  if (way_contents.key_lost) return way_contents;
+  const std::vector<int>& key = way_contents.key_a == EccResult::Uncorrectable ? key_b : key_a;
+  for (int bit = 0; bit < 25; ++bit) way_contents.tag |= static_cast<uint32_t>(key[static_cast<size_t>(bit)]) << bit;
+  way_contents.region = key[25] != 0;
+  way_contents.valid = key[26] != 0;
+
+  // Body: sharer vector and state, or owner in bits 6:0 and presence from bit 7
+  if (way_contents.region) {
+    way_contents.owner = 0;
+    for (int bit = 0; bit < 7; ++bit) way_contents.owner |= body[static_cast<size_t>(bit)] << bit;
+    for (int bit = 0; bit < kGroupBlocks; ++bit) {
+      way_contents.presence |= static_cast<uint16_t>(body[static_cast<size_t>(7 + bit)] << bit);
+    }
+  } else {
+    for (int core = 0; core < kCores; ++core) way_contents.sharers[core] = body[static_cast<size_t>(core)] != 0;
+    way_contents.em = body[kCores] != 0;
+  }
+
+  // Rebuild the address from the tag, the set and this slice's home
+  const Mode& mode = model.mode();
+  uint32_t upper = way_contents.tag >> mode.rlog;
+  int rbi = way_contents.region ? 0 : static_cast<int>(way_contents.tag & ((1u << mode.rlog) - 1));
+  way_contents.addr = make_address(upper, set, knobs.home_id, rbi, mode.rlog, mode.hash);
+  return way_contents;
+}
+
+// The way of a set that holds the block entry of a block, or the region entry of an owner for a block's region
+int Env::find_way(int set, Addr addr, bool region, int owner) {
+  const Mode& mode = model.mode();
+  AddressMap map = map_address(addr, mode.rlog, mode.hash);
+  int found = -1;
+  for (int way = 0; way < kWays; ++way) {
+    WayContents entry = peek_way(set, way);
+    if (entry.key_lost || !entry.valid || entry.region != region) continue;
+    bool match = region ? (entry.tag >> mode.rlog) == map.upper && entry.owner == owner : entry.tag == map.tag;
+    if (!match) continue;
+    if (found >= 0) fail("set " + std::to_string(set) + " holds the entry of " + hex(addr) + " in ways " +
+                         std::to_string(found) + " and " + std::to_string(way));
+    if (found < 0) found = way;
+  }
+  return found;
+}
+
+// Flip distinct bits of one codeword, drawn from the run's seed
+std::vector<int> Env::flip_word(int set, int way, ArrayWord word, int bits) {
+  int first = word == ArrayWord::KeyA ? kKeyABit : word == ArrayWord::KeyB ? kKeyBBit : kBodyBit;
+  int width = word == ArrayWord::Body ? body_code().width() : key_code().width();
+  std::vector<int> flipped;
+  while (static_cast<int>(flipped.size()) < bits) {
+    int bit = first + random(0, width - 1);
+    if (std::find(flipped.begin(), flipped.end(), bit) != flipped.end()) continue;
+    flipped.push_back(bit);
+    flip_bit(set, way, bit);
+  }
+  return flipped;
+}
+
+// A set whose lookups are all decided, with no decision for some cycles, so its write records have drained
+bool Env::set_quiet(int set, uint64_t cycles) const {
+  size_t index = static_cast<size_t>(set);
+  return set_open_[index] == 0 && cycle_ >= set_last_decision_[index] + cycles;
+}
+
+// Flip the bits of one fault in one way and tell the model. The word chooses the copy of a single-bit or one-copy
+// fault.
+bool Env::inject(int set, int way, EccFault fault, ArrayWord word) {
+  if (!set_quiet(set, kInjectQuietCycles)) {
+    fail("injection into set " + std::to_string(set) + " while a lookup of the set is open or its write records may "
+         "still be buffered");
+    return false;
+  }
+  WayContents before = peek_way(set, way);
+  if (!before.clean()) {
+    fail("set " + std::to_string(set) + " way " + std::to_string(way) + " already reads with an error: " + before.str());
+    return false;
+  }
+  std::vector<int> bits;
+  auto add = [&](ArrayWord target, int count) {
+    std::vector<int> more = flip_word(set, way, target, count);
+    bits.insert(bits.end(), more.begin(), more.end());
+  };
+  switch (fault) {
+    case EccFault::Single: add(word, 1); break;
+    case EccFault::KeyCopy: add(word == ArrayWord::KeyB ? ArrayWord::KeyB : ArrayWord::KeyA, 2); break;
+    case EccFault::Body: add(ArrayWord::Body, 2); break;
+    case EccFault::Key:
+      add(ArrayWord::KeyA, 2);
+      add(ArrayWord::KeyB, 2);
+      break;
+  }
+
+  // The flipped word must decode as the fault intends, or the harness codec and the layout disagree
+  WayContents after = peek_way(set, way);
+  bool as_intended = false;
+  switch (fault) {
+    case EccFault::Single: as_intended = !after.clean() && !after.key_lost && after.body != EccResult::Uncorrectable &&
+                                         after.key_a != EccResult::Uncorrectable &&
+                                         after.key_b != EccResult::Uncorrectable;
+      break;
+    case EccFault::KeyCopy:
+      as_intended = !after.key_lost && (after.key_a == EccResult::Uncorrectable) != (after.key_b == EccResult::Uncorrectable);
+      break;
+    case EccFault::Body: as_intended = after.body == EccResult::Uncorrectable && !after.key_lost; break;
+    case EccFault::Key: as_intended = after.key_lost; break;
+  }
+  std::string text;
+  for (int bit : bits) text += " " + std::to_string(bit);
+  std::printf("  cycle %llu: %s flipped in set %d way %d (%s), word bits%s\n", (unsigned long long)cycle_,
+              fault_name(fault), set, way, before.str().c_str(), text.c_str());
+  if (!as_intended) fail("the flipped way decodes as " + after.str());
+  model.inject(cycle_, set, way, before.addr, before.region, before.region ? before.owner : -1, fault);
+  return as_intended;
+}
+
 // Reset with the link partners
 
 void LlcBank::reset() {
@@ -956,6 +1221,9 @@ void Env::reset_system(int cycles, bool offer_partial) {
   dirty_blocks_.clear();
   accept_cycles_.clear();
   looked_up_.clear();
+  open_requests_.clear();
+  std::fill(set_open_.begin(), set_open_.end(), 0);
+  exempt_.clear();
   snoop_credit_times_.clear();
   response_credit_times_.clear();
   llc_valid_prev_ = false;

@@ -265,6 +265,39 @@ enum HostileKind : int {
 };
 const char* hostile_name(int kind);
 
+// Cycles without a decision of a set before bits of the set may be flipped. A bank drains a record in every cycle in
+// which no lookup reads it, so even a stream into the same bank leaves none of the set's records buffered by then.
+constexpr uint64_t kInjectQuietCycles = 32;
+
+// Codewords of one directory entry, as "Storage layout" of the array notes places them in a macro word
+enum class ArrayWord { KeyA, KeyB, Body };
+
+// Outcome of decoding one SECDED codeword
+enum class EccResult { Clean, Corrected, Uncorrectable };
+
+// One way of a set as its macro holds it, decoded by the harness
+struct WayContents {
+  EccResult key_a = EccResult::Clean;
+  EccResult key_b = EccResult::Clean;
+  EccResult body = EccResult::Clean;
+  bool key_lost = false;
+  bool valid = false;
+  bool region = false;
+  uint32_t tag = 0;
+  bool em = false;
+  CoreSet sharers;
+  int owner = -1;
+  uint16_t presence = 0;
+
+  // Block address of a block entry, or first block of a region entry
+  Addr addr = 0;
+
+  bool clean() const {
+    return key_a == EccResult::Clean && key_b == EccResult::Clean && body == EccResult::Clean;
+  }
+  std::string str() const;
+};
+
 // Mode that every test of the run sets through the mode sequence after its first reset
 extern bool start_mode_set;
 extern Mode start_mode;
@@ -329,6 +362,19 @@ class Env {
   bool inject_hostile_response(int kind, int core);
   Addr misrouted_address(int set, uint32_t upper);
 
+  // Directory array, read and flipped through the macro models' DPI functions
+  int peek_bit(int set, int way, int bit);
+  void flip_bit(int set, int way, int bit);
+  WayContents peek_way(int set, int way);
+  int find_way(int set, Addr addr, bool region, int owner = -1);
+  std::vector<int> flip_word(int set, int way, ArrayWord word, int bits);
+  bool inject(int set, int way, EccFault fault, ArrayWord word = ArrayWord::Body);
+  bool set_quiet(int set, uint64_t cycles) const;
+  uint64_t last_decision(int set) const { return set_last_decision_[static_cast<size_t>(set)]; }
+
+  // Blocks that an uncontained key error took out of the directory, exempt from invariants and data checks
+  bool exempt(Addr addr) const { return !exempt_.empty() && exempt_.count(addr); }
+
   // Pieces
   uint64_t cycle() const { return cycle_; }
   Knobs knobs;
@@ -342,6 +388,7 @@ class Env {
   std::vector<Message> seen_snoops;
   std::function<void(const Decision&)> decision_hook;
   std::function<void(const Message&)> snoop_hook;
+  std::function<void(const Message&, bool)> response_hook;
   AckDelay ack_delay;
 
   // DPI entry
@@ -433,6 +480,14 @@ class Env {
   uint64_t flush_cycle_ = 0;
   uint64_t flush_done_cycle_ = 0;
   uint64_t last_write_done_cycle_ = 0;
+
+  // Requests of each set accepted and not yet decided, and the cycle of each set's last decision
+  std::map<std::tuple<int, int, int, Addr>, int> open_requests_;
+  std::vector<int> set_open_ = std::vector<int>(kSets, 0);
+  std::vector<uint64_t> set_last_decision_ = std::vector<uint64_t>(kSets, 0);
+  std::set<Addr> exempt_;
+  std::map<std::pair<int, int>, void*> macro_scopes_;
+  void* macro_scope(int set, int way);
 
  public:
   bool reset_walk_done() const;

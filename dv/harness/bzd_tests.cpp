@@ -11,6 +11,7 @@
 #include <string>
 
 #include "bzd_cover.h"
+#include "bzd_ecc.h"
 #include "bzd_env.h"
 #include "bzd_modes.h"
 #include "bzd_races.h"
@@ -77,6 +78,8 @@ struct RandomPlan {
   bool lock_bursts = false;
   bool staged_folds = false;
   std::vector<int> races;
+  std::function<void(Env&)> each_cycle;
+  std::function<void(Env&)> at_end;
 };
 
 // Cycles between bursts of misses that lock every way of one set, and how long each holds its CompAck
@@ -492,6 +495,7 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
       }
       if (done) ++issued;
     }
+    if (plan.each_cycle) plan.each_cycle(env);
     env.step();
     if (static_cast<uint64_t>(issued) >= next_report) {
       std::printf("  %d operations issued by cycle %llu, %llu requests decided\n", issued,
@@ -502,6 +506,7 @@ bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
   for (const Held& held : held_cores) env.knobs.extra_to_home[held.core] = held.extra;
   std::printf("  draining\n");
   env.drain();
+  if (plan.at_end) plan.at_end(env);
   print_covers(env);
   races.check(env);
   std::printf("  %llu requests accepted, %llu decided, %llu parked lookups, longest request %llu cycles\n",
@@ -1116,6 +1121,19 @@ std::vector<TestCase> tests() {
                        RACE_DEMOTION_PUT, RACE_UPGRADE_INV, RACE_ALTERNATING, RACE_LOCKED_SET};
          return random_traffic(seed, plan, "random_quiet");
        }},
+      {"ecc_random",
+       [](uint64_t seed) {
+         RandomPlan plan;
+         plan.sets = 24;
+         plan.regions_per_set = 4;
+         plan.require_covers = false;
+         plan.chase_folds = true;
+         plan.lock_bursts = true;
+         EccRandomHooks hooks = ecc_random_hooks();
+         plan.each_cycle = hooks.each_cycle;
+         plan.at_end = hooks.at_end;
+         return random_traffic(seed, plan, "ecc_random");
+       }},
       {"same_set",
        [](uint64_t seed) {
          bool ok = true;
@@ -1158,6 +1176,7 @@ std::vector<TestCase> tests() {
   for (const auto& test : reset_tests()) list.push_back({test.name, test.run});
   for (const auto& test : compress_tests()) list.push_back({test.name, test.run});
   for (const auto& test : register_tests()) list.push_back({test.name, test.run});
+  for (const auto& test : ecc_tests()) list.push_back({test.name, test.run});
   return list;
 }
 
@@ -1182,6 +1201,8 @@ const std::map<std::string, std::vector<std::string>>& groups() {
       {"races16", {"race_full_region16"}},
       {"storm", {"storm_set", "storm_bank"}},
       {"registers", {"response_in_rejects", "response_in_framing", "register_map"}},
+      {"ecc", {"ecc_single", "ecc_key_copy", "ecc_invalid_body", "ecc_key_lost", "ecc_body_block", "ecc_full_region",
+               "ecc_several_ways", "ecc_locked_entry", "ecc_grant_in_flight", "ecc_flush_step"}},
   };
   return table;
 }

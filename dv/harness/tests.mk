@@ -3,7 +3,7 @@
 TOP_HARNESS_CPP := dv/model/bzd_ref_model.cpp dv/harness/bzd_env.cpp dv/harness/bzd_cache.cpp \
   dv/harness/bzd_tests.cpp dv/harness/bzd_races.cpp dv/harness/bzd_ackdelay.cpp dv/harness/bzd_cover.cpp \
   dv/harness/bzd_murphi.cpp dv/harness/bzd_modes.cpp dv/harness/bzd_reset_tests.cpp dv/harness/bzd_compress.cpp \
-  dv/harness/bzd_reg_cases.cpp
+  dv/harness/bzd_reg_cases.cpp dv/harness/bzd_ecc.cpp
 TOP_HARNESS_SOURCES := -f rtl/bzd_sim.f -f rtl/bzd.f -f rtl/bzd_chk.f dv/harness/bzd_trace_mon.sv
 
 # Compile the generated design without optimization. It builds in about three minutes on two jobs, and the
@@ -35,7 +35,7 @@ $(foreach test,$(TOP_MODE_SUITES),$(eval $(test)_SEEDS := 1 2))
 TOP_SHARED_TESTS := top_directed top_perf top_throughput top_modes top_quiet top_races top_races16 top_storm \
   top_folds top_early_invack top_murphi top_murphi_reset_mode top_reset top_compress \
   top_registers
-TOP_SHARED_TESTS += top_errors $(TOP_MODE_SUITES)
+TOP_SHARED_TESTS += top_errors top_ecc top_ecc_random $(TOP_MODE_SUITES)
 TESTS += $(TOP_SHARED_TESTS)
 
 top_directed_ARGS := +test=directed
@@ -68,6 +68,11 @@ top_compress_ARGS := +test=compress
 
 # Rejected responses, the register map and a refused mode write
 top_registers_ARGS := +test=registers
+
+# Error injection into the directory array, directed and under random traffic
+top_ecc_ARGS := +test=ecc
+top_ecc_random_ARGS := +test=ecc_random
+top_ecc_random_SEEDS := 1 2
 
 define top_shared_rule
 $(BUILD)/test/$(1)/$(2)/results: $(BUILD)/test/top_random/$(2)/results FORCE

@@ -1,0 +1,823 @@
+// Directory ECC injection and recovery tests
+
+#include "bzd_ecc.h"
+
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <map>
+#include <memory>
+#include <string>
+
+#include "bzd_regs.h"
+
+namespace bzd {
+
+namespace {
+
+constexpr uint32_t kLogSource = 0xFF;
+
+// Extra mesh delay that keeps one core's acknowledgement or CompAck back, well inside the screening bound
+constexpr int kHoldBack = 300;
+
+// Registers that an ECC case reads before and after its lookups
+struct EccRegisters {
+  uint32_t corrected = 0;
+  uint32_t uncorrectable = 0;
+  uint32_t dirinv = 0;
+  uint32_t info = 0;
+  uint32_t count = 0;
+  uint64_t addr = 0;
+  uint32_t irq_status = 0;
+  bool irq = false;
+};
+
+EccRegisters read_ecc_registers(Env& env) {
+  EccRegisters regs;
+  regs.corrected = env.read_reg(BZD_CNT_CORR_OFFSET);
+  regs.uncorrectable = env.read_reg(BZD_CNT_UNCORR_OFFSET);
+  regs.dirinv = env.read_reg(BZD_CNT_DIRINV_OFFSET);
+  regs.info = env.read_reg(BZD_ERR_INFO_OFFSET);
+  regs.count = env.read_reg(BZD_ERR_COUNT_OFFSET);
+  regs.addr = env.read_reg(BZD_ERR_ADDR_LO_OFFSET) |
+              (uint64_t{env.read_reg(BZD_ERR_ADDR_HI_OFFSET) & BZD_ERR_ADDR_HI_MASK} << 32);
+  regs.irq_status = env.read_reg(BZD_IRQ_STATUS_OFFSET);
+  regs.irq = env.irq();
+  return regs;
+}
+
+// Clear the error log and the interrupt status, in the slice and in the model
+void clear_log(Env& env) {
+  env.write_reg(BZD_ERR_INFO_OFFSET, BZD_ERR_INFO_CLEAR);
+  env.write_reg(BZD_IRQ_STATUS_OFFSET, BZD_IRQ_ALL_MASK);
+  env.model.clear_error_log();
+  env.model.clear_irq_status(BZD_IRQ_ALL_MASK);
+}
+
+// What a case expects of the counters and the log since its snapshot, from the counting rules of the
+// specification. A negative figure is not checked, and with at_least the figures are lower bounds.
+struct EccExpect {
+  int corrected = 0;
+  int uncorrectable = 0;
+  int dirinv = 0;
+  int first_type = 0;
+  int logged = 0;
+  bool at_least = false;
+};
+
+void expect_ecc(Env& env, const EccRegisters& before, const EccExpect& want, const char* when) {
+  EccRegisters now = read_ecc_registers(env);
+  int corrected = static_cast<int>(now.corrected - before.corrected);
+  int uncorrectable = static_cast<int>(now.uncorrectable - before.uncorrectable);
+  int dirinv = static_cast<int>(now.dirinv - before.dirinv);
+  int type = static_cast<int>((now.info & BZD_ERR_INFO_TYPE_MASK) >> BZD_ERR_INFO_TYPE_SHIFT);
+  uint32_t source = (now.info & BZD_ERR_INFO_SOURCE_MASK) >> BZD_ERR_INFO_SOURCE_SHIFT;
+  std::printf("  %s: CNT_CORR +%d, CNT_UNCORR +%d, CNT_DIRINV +%d, ERR_INFO 0x%x (type %d), ERR_COUNT %u, "
+              "IRQ_STATUS 0x%x, irq %d\n",
+              when, corrected, uncorrectable, dirinv, now.info, type, now.count, now.irq_status, now.irq);
+  auto check = [&](const char* name, int seen, int expected) {
+    if (expected < 0) return;
+    bool ok = want.at_least ? seen >= expected : seen == expected;
+    if (!ok) {
+      env.fail(std::string(when) + ": " + name + " " + std::to_string(seen) + (want.at_least ? ", at least " : ", expected ") +
+               std::to_string(expected));
+    }
+  };
+  check("CNT_CORR step", corrected, want.corrected);
+  check("CNT_UNCORR step", uncorrectable, want.uncorrectable);
+  check("CNT_DIRINV step", dirinv, want.dirinv);
+  check("ERR_COUNT", static_cast<int>(now.count), want.logged);
+  if (want.logged == 0) return;
+
+  // The first record of the log, with the source and address of the array
+  if (!(now.info & BZD_ERR_INFO_VALID_MASK) || type != want.first_type || source != kLogSource || now.addr != 0) {
+    env.fail(std::string(when) + ": ERR_INFO " + hex(now.info) + " address " + hex(now.addr) + ", expected type " +
+             std::to_string(want.first_type) + " source 0xff address 0");
+  }
+  uint32_t bits = 0;
+  if (want.corrected > 0) bits |= BZD_IRQ_CORRECTED_MASK;
+  if (want.uncorrectable > 0) bits |= BZD_IRQ_UNCORRECTABLE_MASK;
+  if ((now.irq_status & bits) != bits) {
+    env.fail(std::string(when) + ": IRQ_STATUS " + hex(now.irq_status) + " lacks " + hex(bits));
+  }
+  uint32_t enabled = BZD_IRQ_EN_RESET & bits;
+  if (enabled && !now.irq) env.fail(std::string(when) + ": irq is low with an enabled class in IRQ_STATUS");
+}
+
+// Recovery BackInvs and their answers as the ports show them, and the lookups that report a lost entry
+class RecoveryWatch {
+ public:
+  struct Recovery {
+    int tracker = 0;
+    int gen = 0;
+    Addr addr = 0;
+    uint16_t mask = 0;
+    CoreSet cores;
+    int backinvs = 0;
+    bool mixed = false;
+    uint64_t first = 0;
+    uint64_t last = 0;
+    int invacks = 0;
+    uint64_t last_invack = 0;
+    int wbdata = 0;
+  };
+
+  explicit RecoveryWatch(Env& env) : env_(env) {
+    auto decided = env.decision_hook;
+    env.decision_hook = [this, decided](const Decision& d) {
+      if (decided) decided(d);
+      decision(d);
+    };
+    auto snooped = env.snoop_hook;
+    env.snoop_hook = [this, snooped](const Message& msg) {
+      if (snooped) snooped(msg);
+      snoop(msg);
+    };
+    auto answered = env.response_hook;
+    env.response_hook = [this, answered](const Message& msg, bool accepted) {
+      if (answered) answered(msg, accepted);
+      response(msg, accepted);
+    };
+  }
+
+  std::function<void(const Decision&)> on_decision;
+  std::function<void(const Message&, bool)> on_response;
+
+  int recover_traces = 0;
+  int uncontained_traces = 0;
+  uint64_t snoops = 0;
+  std::map<std::pair<int, int>, Recovery> backinvs;
+
+  // The BackInvs of one recovery must name the entry, reach every core once and be answered once by each
+  const Recovery* check(Addr addr, uint16_t mask, int wbdata, const char* what) {
+    const Recovery* found = nullptr;
+    for (const auto& [key, rec] : backinvs) {
+      if (rec.addr != addr) continue;
+      if (found) env_.fail(std::string(what) + ": BackInvs of two trackers name " + hex(addr));
+      found = &rec;
+    }
+    if (!found) {
+      env_.fail(std::string(what) + ": no recovery BackInv names " + hex(addr));
+      return nullptr;
+    }
+    const Recovery& rec = *found;
+    std::printf("  recovery of %s: %d BackInvs to %zu cores with mask %s, tracker %d generation %d, cycles %llu to "
+                "%llu, %d InvAcks (last in cycle %llu), %d WbData\n",
+                hex(addr).c_str(), rec.backinvs, rec.cores.count(), hex(rec.mask).c_str(), rec.tracker, rec.gen,
+                (unsigned long long)rec.first, (unsigned long long)rec.last, rec.invacks,
+                (unsigned long long)rec.last_invack, rec.wbdata);
+    if (rec.backinvs != kCores || rec.cores.count() != static_cast<size_t>(kCores) || rec.mixed) {
+      env_.fail(std::string(what) + ": the recovery did not send exactly one BackInv to every core");
+    }
+    if (rec.mask != mask) env_.fail(std::string(what) + ": recovery mask " + hex(rec.mask) + ", expected " + hex(mask));
+    if (rec.invacks != kCores) env_.fail(std::string(what) + ": " + std::to_string(rec.invacks) + " InvAcks accepted");
+    if (wbdata >= 0 && rec.wbdata != wbdata) {
+      env_.fail(std::string(what) + ": " + std::to_string(rec.wbdata) + " WbData accepted, expected " +
+                std::to_string(wbdata));
+    }
+    return found;
+  }
+
+ private:
+  void decision(const Decision& d) {
+    if (d.recover || d.uncontained) {
+      std::printf("  cycle %llu: lookup of set %d by %s from core %d reports %s%s\n", (unsigned long long)env_.cycle(),
+                  d.set, opcode_name(d.opcode), d.src, d.recover ? "a recovery" : "an uncontained key loss",
+                  d.parked ? ", its request waits" : "");
+      if (is_request(d.opcode) && !d.parked) {
+        env_.fail("the lookup that found a lost entry also decided its request: " + d.str());
+      }
+    }
+    if (d.recover) ++recover_traces;
+    if (d.uncontained) ++uncontained_traces;
+    if (on_decision) on_decision(d);
+  }
+
+  void snoop(const Message& msg) {
+    ++snoops;
+    if (msg.opcode != OP_BACKINV) return;
+    auto key = std::make_pair(msg.tracker, msg.gen);
+    bool fresh = !backinvs.count(key);
+    Recovery& rec = backinvs[key];
+    if (fresh) {
+      rec.tracker = msg.tracker;
+      rec.gen = msg.gen;
+      rec.addr = msg.addr;
+      rec.mask = msg.mask;
+      rec.first = env_.cycle();
+    } else if (rec.addr != msg.addr || rec.mask != msg.mask) {
+      rec.mixed = true;
+    }
+    if (rec.cores[msg.dst]) rec.mixed = true;
+    rec.cores[msg.dst] = true;
+    ++rec.backinvs;
+    rec.last = env_.cycle();
+  }
+
+  void response(const Message& msg, bool accepted) {
+    auto found = backinvs.find({msg.tracker, msg.gen});
+    if (accepted && found != backinvs.end()) {
+      if (msg.opcode == OP_INVACK) {
+        ++found->second.invacks;
+        found->second.last_invack = env_.cycle();
+      }
+      if (msg.opcode == OP_WBDATA) ++found->second.wbdata;
+    }
+    if (on_response) on_response(msg, accepted);
+  }
+
+  Env& env_;
+};
+
+// Setup steps
+
+// A block entry S over the given cores: the first load makes a region entry and the second demotes it
+Addr make_shared(Env& env, int set, uint32_t upper, const std::vector<int>& cores) {
+  Addr block = env.address(set, upper, 1);
+  for (int core : cores) {
+    env.caches[core]->load(block);
+    env.drain();
+  }
+  if (env.model.record(block).state != DirState::S) env.fail("setup: block is " + env.model.record(block).str());
+  return block;
+}
+
+// A region entry of one owner, with the first blocks of the region written
+std::vector<Addr> make_region(Env& env, int owner, int set, uint32_t upper, int blocks) {
+  std::vector<Addr> written;
+  for (int block = 0; block < blocks; ++block) {
+    written.push_back(env.address(set, upper, block));
+    env.caches[owner]->store(written.back());
+    env.drain();
+  }
+  BlockRecord rec = env.model.record(written[0]);
+  if (rec.state != DirState::R || rec.owner != owner) env.fail("setup: region block is " + rec.str());
+  return written;
+}
+
+// A miss into the set from a core of its own, for a region that nothing else uses
+void lookup_elsewhere(Env& env, int core, int set, uint32_t upper) {
+  env.caches[core]->load(env.address(set, upper, 0));
+  env.drain();
+}
+
+int locate(Env& env, int set, Addr addr, bool region, int owner) {
+  int way = env.find_way(set, addr, region, owner);
+  if (way < 0) env.fail("setup: no way of set " + std::to_string(set) + " holds the entry of " + hex(addr));
+  return way;
+}
+
+// Wait until the set's write records have reached the macros
+void settle(Env& env, int set) {
+  env.run_until([&] { return env.set_quiet(set, kInjectQuietCycles); }, 2000, "the set to settle");
+}
+
+// A corrected way must read clean and hold the same entry
+void expect_scrubbed(Env& env, int set, int way, const WayContents& entry, const char* when) {
+  settle(env, set);
+  WayContents now = env.peek_way(set, way);
+  bool same = now.valid == entry.valid && now.region == entry.region && now.addr == entry.addr &&
+              now.owner == entry.owner && now.presence == entry.presence && now.sharers == entry.sharers &&
+              now.em == entry.em;
+  std::printf("  %s, set %d way %d reads %s\n", when, set, way, now.str().c_str());
+  if (!now.clean()) env.fail(std::string(when) + ": the corrected way was not written back");
+  if (!same) env.fail(std::string(when) + ": the way no longer holds " + entry.str());
+}
+
+// A lost way must have been invalidated. A request that waited behind the loss may have taken the way since.
+void expect_invalidated(Env& env, int set, int way, const WayContents& entry, bool reusable, const char* when) {
+  settle(env, set);
+  WayContents now = env.peek_way(set, way);
+  std::printf("  %s, set %d way %d reads %s\n", when, set, way, now.str().c_str());
+  if (!now.clean()) env.fail(std::string(when) + ": the lost way still reads with an error");
+  bool same = now.valid && now.region == entry.region && now.addr == entry.addr && now.owner == entry.owner;
+  if (same || (now.valid && !reusable)) env.fail(std::string(when) + ": the lost way was not invalidated");
+}
+
+// Blocks must be gone from a core, and the LLC must hold their last store
+void expect_given_up(Env& env, int core, const std::vector<Addr>& blocks, const char* what) {
+  for (Addr addr : blocks) {
+    expect_state(env, core, addr, LineState::I, what);
+    expect_memory(env, addr, what);
+  }
+}
+
+const char* word_name(ArrayWord word) {
+  switch (word) {
+    case ArrayWord::KeyA: return "key copy A";
+    case ArrayWord::KeyB: return "key copy B";
+    default: return "the body";
+  }
+}
+
+// Single-bit errors: corrected, counted once, written back, and a later lookup counts nothing
+
+bool single_bit(uint64_t seed, bool region, ArrayWord word) {
+  std::string what = std::string("single-bit error in ") + word_name(word) + " of a " + (region ? "region" : "block") +
+                     " entry";
+  std::printf("-- %s\n", what.c_str());
+  Env env(race_knobs(), seed, "ecc_single");
+  if (!start_race(env)) return false;
+  RecoveryWatch watch(env);
+  int set = 210;
+  int owner = region ? 4 : -1;
+  Addr addr = region ? make_region(env, owner, set, 0x31, 2)[0] : make_shared(env, set, 0x31, {2, 3});
+  int way = locate(env, set, addr, region, owner);
+  WayContents entry = env.peek_way(set, way);
+  clear_log(env);
+  EccRegisters before = read_ecc_registers(env);
+  env.inject(set, way, EccFault::Single, word);
+
+  // Lookups three or more cycles apart: the first counts and writes back, the second counts nothing
+  lookup_elsewhere(env, 20, set, 0x40);
+  expect_ecc(env, before, {1, 0, 0, BZD_ELOG_CORRECTED, 1}, "after the first lookup");
+  expect_scrubbed(env, set, way, entry, "after the first lookup");
+  lookup_elsewhere(env, 21, set, 0x41);
+  expect_ecc(env, before, {1, 0, 0, BZD_ELOG_CORRECTED, 1}, "after the second lookup");
+
+  // The corrected entry still tracks its blocks
+  if (region) {
+    env.caches[22]->load(addr);
+    env.drain();
+    expect_state(env, owner, addr, LineState::S, "owner after the forward");
+  } else {
+    env.caches[22]->store(addr);
+    env.drain();
+    expect_state(env, 2, addr, LineState::I, "sharer after the GetM");
+    expect_state(env, 3, addr, LineState::I, "sharer after the GetM");
+  }
+  if (watch.recover_traces || watch.uncontained_traces) env.fail("a corrected error was reported as lost");
+  return finish_race(env, Covers(), what);
+}
+
+// Two bits in one key copy: the entry is found through the other copy and the error counts as corrected
+
+bool key_copy(uint64_t seed, ArrayWord copy) {
+  std::string what = std::string("two bits in ") + word_name(copy) + " of a region entry with dirty blocks";
+  std::printf("-- %s\n", what.c_str());
+  Env env(race_knobs(), seed, "ecc_key_copy");
+  if (!start_race(env)) return false;
+  RecoveryWatch watch(env);
+  int set = 220;
+  int owner = 5;
+  std::vector<Addr> blocks = make_region(env, owner, set, 0x32, 3);
+  int way = locate(env, set, blocks[0], true, owner);
+  WayContents entry = env.peek_way(set, way);
+  clear_log(env);
+  EccRegisters before = read_ecc_registers(env);
+  env.inject(set, way, EccFault::KeyCopy, copy);
+
+  // The first lookup hits the entry itself, which demotes one block and forwards it from the owner
+  env.caches[23]->load(blocks[1]);
+  env.drain();
+  expect_state(env, owner, blocks[1], LineState::S, "owner after the forward");
+  expect_state(env, 23, blocks[1], LineState::S, "requester after the forward");
+  expect_ecc(env, before, {1, 0, 0, BZD_ELOG_CORRECTED, 1}, "after the lookup that hits the entry");
+  entry.presence = static_cast<uint16_t>(entry.presence & ~(1u << (blocks[1] & 7)));
+  expect_scrubbed(env, set, way, entry, "after the lookup that hits the entry");
+  lookup_elsewhere(env, 24, set, 0x42);
+  expect_ecc(env, before, {1, 0, 0, BZD_ELOG_CORRECTED, 1}, "after a second lookup");
+  if (watch.recover_traces || watch.uncontained_traces) env.fail("a corrected key error was reported as lost");
+  return finish_race(env, Covers(), what);
+}
+
+// Both key copies lost: the way is invalidated, nothing is sent and the blocks stay untracked
+
+bool key_lost(uint64_t seed) {
+  const char* what = "two bits in both key copies of a region entry";
+  std::printf("-- %s\n", what);
+  Env env(race_knobs(), seed, "ecc_key_lost");
+  if (!start_race(env)) return false;
+  RecoveryWatch watch(env);
+  int set = 230;
+  int owner = 5;
+  Addr shared = make_shared(env, set, 0x33, {2, 3});
+  std::vector<Addr> blocks = make_region(env, owner, set, 0x34, 2);
+  int way = locate(env, set, blocks[0], true, owner);
+  WayContents entry = env.peek_way(set, way);
+  clear_log(env);
+  EccRegisters before = read_ecc_registers(env);
+  uint64_t snoops = watch.snoops;
+  env.inject(set, way, EccFault::Key);
+
+  // A GetS of the shared block needs no new way, so the lost way must stay invalid
+  env.caches[6]->load(shared);
+  env.drain();
+  std::printf("  %d lookups reported the loss, %llu snoops sent since the injection\n", watch.uncontained_traces,
+              (unsigned long long)(watch.snoops - snoops));
+  if (watch.uncontained_traces != 1) env.fail("expected one lookup to report the lost key");
+  if (watch.snoops != snoops) env.fail("a snoop was sent for a lost key");
+  expect_ecc(env, before, {0, 1, 0, BZD_ELOG_UE_KEY, 1}, "after the lookup");
+  expect_invalidated(env, set, way, entry, false, "after the lookup");
+  for (Addr addr : blocks) {
+    expect_state(env, owner, addr, LineState::M, "owner of an untracked block");
+    if (!env.exempt(addr)) env.fail("the model does not list " + hex(addr) + " among the uncontained blocks");
+  }
+  lookup_elsewhere(env, 20, set, 0x44);
+  expect_ecc(env, before, {0, 1, 0, BZD_ELOG_UE_KEY, 1}, "after a later lookup");
+  return finish_race(env, Covers(), what);
+}
+
+// Lost body of a block entry: one BackInv to every core, sharers and the dirty owner give the block up
+
+bool body_block(uint64_t seed, bool dirty) {
+  const char* what = dirty ? "two body bits of a block entry in EM whose owner holds it dirty"
+                           : "two body bits of a block entry in S with four sharers";
+  std::printf("-- %s\n", what);
+  Env env(race_knobs(), seed, "ecc_body_block");
+  if (!start_race(env)) return false;
+  RecoveryWatch watch(env);
+  int set = dirty ? 250 : 240;
+  std::vector<int> holders = {2, 3, 4, 5};
+  Addr block = env.address(set, 0x35, 2);
+  if (dirty) {
+    holders = {6};
+    make_block_owner(env, 6, 7, block);
+  } else {
+    block = make_shared(env, set, 0x35, holders);
+  }
+  int way = locate(env, set, block, false, -1);
+  WayContents entry = env.peek_way(set, way);
+  clear_log(env);
+  EccRegisters before = read_ecc_registers(env);
+  env.inject(set, way, EccFault::Body);
+
+  lookup_elsewhere(env, 20, set, 0x46);
+  if (watch.recover_traces != 1) env.fail("expected one lookup to start a recovery");
+  watch.check(block, block_bit(block), dirty ? 1 : 0, what);
+  expect_ecc(env, before, {0, 1, kCores, BZD_ELOG_UE_BODY, 1}, "after the recovery");
+  expect_invalidated(env, set, way, entry, true, "after the recovery");
+  for (int core : holders) expect_given_up(env, core, {block}, "holder after the recovery");
+
+  // The block is untracked now, so a GetS gets E with the last store
+  env.caches[9]->load(block);
+  env.drain();
+  expect_state(env, 9, block, LineState::E, "requester after the recovery");
+  return finish_race(env, Covers(), what);
+}
+
+// Full dirty 16-block region with a lost body: one BackInv per core with the whole region, sixteen WbData, and
+// a request to the region that waits for the 128th InvAck
+
+bool full_region(uint64_t seed) {
+  const char* what = "two body bits of a full dirty 16-block region entry";
+  std::printf("-- %s\n", what);
+  Env env(race_knobs(), seed, "ecc_full_region");
+  if (!start_race(env)) return false;
+  env.caches[1]->load(env.address(7, 0x10, 0));
+  env.drain();
+  Mode mode = env.model.mode();
+  mode.rlog = 4;
+  if (!env.change_mode(mode)) {
+    std::printf("FAIL %s: the mode change did not complete\n", what);
+    return false;
+  }
+  RecoveryWatch watch(env);
+  int set = 130;
+  int owner = 8;
+  std::vector<Addr> blocks = make_region(env, owner, set, 0x63, 16);
+  int way = locate(env, set, blocks[0], true, owner);
+  WayContents entry = env.peek_way(set, way);
+  if (entry.presence != 0xffff) env.fail("setup: presence " + hex(entry.presence));
+  clear_log(env);
+  EccRegisters before = read_ecc_registers(env);
+
+  // Core 127 answers late, so the lock is held for a while. Another core asks for a block of the region as soon as
+  // the recovery starts.
+  env.knobs.extra_to_home[127] = kHoldBack;
+  int waiter = 21;
+  Addr waited = blocks[5];
+  bool asked = false;
+  int waits = 0;
+  uint64_t served = 0;
+  watch.on_decision = [&](const Decision& d) {
+    if (d.recover && !asked) {
+      env.caches[waiter]->load(waited, 1);
+      asked = true;
+    }
+    if (d.src == waiter && d.addr == waited && d.opcode == OP_GETS) {
+      if (d.parked) ++waits;
+      else served = env.cycle();
+    }
+  };
+  env.inject(set, way, EccFault::Body);
+  lookup_elsewhere(env, 20, set, 0x70);
+  env.knobs.extra_to_home[127] = 0;
+
+  const RecoveryWatch::Recovery* rec = watch.check(blocks[0], 0xffff, 16, what);
+  if (rec) {
+    std::printf("  the request to the region waited %d times and was decided in cycle %llu\n", waits,
+                (unsigned long long)served);
+    if (!served || served <= rec->last_invack) {
+      env.fail("the request to the region was decided in cycle " + std::to_string(served) +
+               ", not after the 128th InvAck in cycle " + std::to_string(rec->last_invack));
+    }
+    if (waits == 0) env.fail("the request to the region never waited for the recovery");
+  }
+  expect_ecc(env, before, {0, 1, kCores, BZD_ELOG_UE_BODY, 1}, "after the recovery");
+  expect_given_up(env, owner, blocks, "owner after the recovery");
+  expect_state(env, waiter, waited, LineState::E, "requester after the recovery");
+  return finish_race(env, Covers(), what);
+}
+
+// Errors on several ways of one set: a lookup takes the lowest lost way, and the retried request the next one
+
+bool several_ways(uint64_t seed) {
+  const char* what = "lost bodies in three ways of one set";
+  std::printf("-- %s\n", what);
+  Env env(race_knobs(), seed, "ecc_several_ways");
+  if (!start_race(env)) return false;
+  RecoveryWatch watch(env);
+  int set = 260;
+  struct Placed {
+    int way;
+    Addr base;
+    int owner;
+    bool operator<(const Placed& other) const { return way < other.way; }
+  };
+  std::vector<Placed> entries;
+  for (int owner = 10; owner < 14; ++owner) {
+    Addr base = make_region(env, owner, set, static_cast<uint32_t>(0x50 + owner), 1)[0];
+    entries.push_back({locate(env, set, base, true, owner), base, owner});
+  }
+  std::sort(entries.begin(), entries.end());
+  clear_log(env);
+  EccRegisters before = read_ecc_registers(env);
+
+  // Inject from the highest way down, so the order of injection is not the order of recovery
+  for (size_t index = entries.size() - 1; index >= 1; --index) env.inject(set, entries[index].way, EccFault::Body);
+  lookup_elsewhere(env, 20, set, 0x60);
+  if (watch.recover_traces != 3) env.fail("expected three lookups to start a recovery, one each");
+
+  // Trackers are taken lowest free first, so the recoveries' tracker ids follow their order
+  int previous = -1;
+  for (size_t index = 1; index < entries.size(); ++index) {
+    const Placed& placed = entries[index];
+    const RecoveryWatch::Recovery* rec = watch.check(placed.base, region_group_mask(placed.base, 3), 1, what);
+    expect_given_up(env, placed.owner, {placed.base}, "owner after the recovery");
+    if (!rec) continue;
+    std::printf("  way %d recovered by tracker %d\n", placed.way, rec->tracker);
+    if (rec->tracker <= previous) {
+      env.fail("the recovery of way " + std::to_string(placed.way) + " took tracker " + std::to_string(rec->tracker) +
+               ", not above the lower way's " + std::to_string(previous));
+    }
+    previous = rec->tracker;
+  }
+  expect_ecc(env, before, {0, 3, 3 * kCores, BZD_ELOG_UE_BODY, 3, true}, "after the recoveries");
+  expect_state(env, entries[0].owner, entries[0].base, LineState::M, "owner of the way without an error");
+  return finish_race(env, Covers(), what);
+}
+
+// A lost body on an entry that another tracker locks: the recovery waits for that tracker before its BackInvs.
+// With grant set, the tracker is a GetM that extended core 1's region entry and whose data is still on its way.
+
+bool locked_entry(uint64_t seed, bool grant) {
+  const char* what = grant ? "recovery beside a grant in flight" : "lost body on an entry locked by a GetM";
+  std::printf("-- %s\n", what);
+  Env env(race_knobs(), seed, grant ? "ecc_grant_in_flight" : "ecc_locked_entry");
+  if (!start_race(env)) return false;
+  RecoveryWatch watch(env);
+  int set = grant ? 280 : 270;
+  int requester = grant ? 1 : 4;
+  Addr block = 0;
+  Addr entry_addr = 0;
+  std::vector<Addr> dirty;
+  if (grant) {
+    entry_addr = make_region(env, requester, set, 0x38, 1)[0];
+    block = env.address(set, 0x38, 1);
+    dirty = {entry_addr, block};
+
+    // The LLC holds the data of the extension back
+    env.knobs.llc_latency_min = env.knobs.llc_latency_max = kHoldBack;
+    env.caches[requester]->store(block, 2);
+  } else {
+    block = entry_addr = make_shared(env, set, 0x37, {2, 3});
+    dirty = {block};
+
+    // The GetM's CompAck is held back
+    env.caches[requester]->store(block, 2);
+    env.knobs.extra_to_home[requester] = kHoldBack;
+  }
+  env.run_until([&] { return env.model.record(block).state != (grant ? DirState::I : DirState::S); }, 400,
+                "the GetM's decision");
+  env.run(20);
+  env.knobs.llc_latency_min = env.knobs.llc_latency_max = race_knobs().llc_latency_min;
+  settle(env, set);
+  if (!env.model.block_locked(block)) env.fail("setup: the GetM's tracker has already retired");
+  if (grant && !env.caches[requester]->busy(block)) env.fail("setup: the requester already has its data");
+  int way = locate(env, set, entry_addr, grant, grant ? requester : -1);
+  WayContents entry = env.peek_way(set, way);
+  clear_log(env);
+  EccRegisters before = read_ecc_registers(env);
+
+  uint64_t compack = 0;
+  bool pending_at_recovery = false;
+  watch.on_response = [&](const Message& msg, bool accepted) {
+    if (accepted && msg.opcode == OP_COMPACK && msg.src == requester && msg.addr == block) compack = env.cycle();
+  };
+  watch.on_decision = [&](const Decision& d) {
+    if (d.recover) pending_at_recovery = !compack && (!grant || env.caches[requester]->busy(block));
+  };
+  env.inject(set, way, EccFault::Body);
+  lookup_elsewhere(env, 20, set, 0x49);
+  env.knobs.extra_to_home[requester] = 0;
+
+  uint16_t mask = grant ? region_group_mask(entry_addr, 3) : block_bit(block);
+  const RecoveryWatch::Recovery* rec = watch.check(grant ? region_base(entry_addr, 3) : block, mask,
+                                                   static_cast<int>(dirty.size()), what);
+  std::printf("  CompAck of core %d accepted in cycle %llu, the GetM still open at the recovery's lookup: %d\n",
+              requester, (unsigned long long)compack, pending_at_recovery);
+  if (!pending_at_recovery) env.fail("the case was not reached: the GetM had retired before the recovery's lookup");
+  if (rec && (!compack || rec->first <= compack)) {
+    env.fail("a recovery BackInv left in cycle " + std::to_string(rec->first) + ", before core " +
+             std::to_string(requester) + "'s CompAck was accepted in cycle " + std::to_string(compack));
+  }
+  expect_ecc(env, before, {0, 1, kCores, BZD_ELOG_UE_BODY, 1}, "after the recovery");
+  expect_invalidated(env, set, way, entry, true, "after the recovery");
+  expect_given_up(env, requester, dirty, "requester after the recovery");
+
+  // The block is untracked after the recovery, so a later GetS gets E and the requester's store
+  env.caches[3]->load(block);
+  env.drain();
+  expect_state(env, 3, block, LineState::E, "later reader");
+  return finish_race(env, Covers(), what);
+}
+
+// A lost body found by a flush step of a mode change
+
+bool flush_step(uint64_t seed) {
+  const char* what = "lost body found by a flush step";
+  std::printf("-- %s\n", what);
+  Env env(race_knobs(), seed, "ecc_flush_step");
+  if (!start_race(env)) return false;
+  RecoveryWatch watch(env);
+  int set = 300;
+  int owner = 8;
+  std::vector<Addr> blocks = make_region(env, owner, set, 0x39, 3);
+  make_shared(env, set + 1, 0x39, {2, 3});
+  int way = locate(env, set, blocks[0], true, owner);
+  clear_log(env);
+  EccRegisters before = read_ecc_registers(env);
+  env.inject(set, way, EccFault::Body);
+
+  Mode next = env.model.mode();
+  next.rlog = 2;
+  if (!env.change_mode(next)) {
+    std::printf("FAIL %s: the mode change did not complete\n", what);
+    return false;
+  }
+  if (watch.recover_traces != 1) env.fail("expected one flush step to start a recovery");
+  watch.check(region_base(blocks[0], 3), region_group_mask(blocks[0], 3), 3, what);
+  expect_ecc(env, before, {0, 1, -1, BZD_ELOG_UE_BODY, 1}, "after the mode change");
+  expect_given_up(env, owner, blocks, "owner after the flush");
+  for (Addr addr : blocks) env.caches[20]->load(addr);
+  env.drain();
+  return finish_race(env, Covers(), what);
+}
+
+// A lost body in an invalid way holds nothing and counts as corrected
+
+bool invalid_body(uint64_t seed) {
+  const char* what = "two body bits of an invalid way";
+  std::printf("-- %s\n", what);
+  Env env(race_knobs(), seed, "ecc_invalid_body");
+  if (!start_race(env)) return false;
+  RecoveryWatch watch(env);
+  int set = 310;
+  make_region(env, 4, set, 0x3a, 1);
+  int way = 9;
+  WayContents entry = env.peek_way(set, way);
+  if (entry.valid) env.fail("setup: way 9 is valid");
+  clear_log(env);
+  EccRegisters before = read_ecc_registers(env);
+  env.inject(set, way, EccFault::Body);
+  lookup_elsewhere(env, 20, set, 0x4a);
+  expect_ecc(env, before, {1, 0, 0, BZD_ELOG_CORRECTED, 1}, "after the first lookup");
+  expect_scrubbed(env, set, way, entry, "after the first lookup");
+  lookup_elsewhere(env, 21, set, 0x4b);
+  expect_ecc(env, before, {1, 0, 0, BZD_ELOG_CORRECTED, 1}, "after the second lookup");
+  if (watch.recover_traces || watch.uncontained_traces) env.fail("an invalid way was reported as lost");
+  return finish_race(env, Covers(), what);
+}
+
+// Injections into quiet sets of random traffic
+
+// Cycles without a decision of a set before random traffic injects into it
+constexpr uint64_t kRandomQuietCycles = 48;
+
+class EccRandom {
+ public:
+  explicit EccRandom(Env& env) : env_(env), watch_(env) {}
+
+  void step() {
+    if (env_.cycle() < next_ || env_.model.draining() || env_.model.flushed()) return;
+    next_ = env_.cycle() + 50;
+    int start = env_.random(0, kSets - 1);
+    for (int offset = 0; offset < kSets; ++offset) {
+      int set = (start + offset) % kSets;
+      if (env_.model.set_occupancy(set) == 0 || !env_.set_quiet(set, kRandomQuietCycles)) continue;
+      int first_way = env_.random(0, kWays - 1);
+      for (int count = 0; count < kWays; ++count) {
+        int way = (first_way + count) % kWays;
+        WayContents entry = env_.peek_way(set, way);
+        if (!entry.valid || !entry.clean()) continue;
+        EccFault fault = kFaults[injected_.size() % kFaults.size()];
+        ArrayWord word = static_cast<ArrayWord>(env_.random(0, 2));
+        if (fault == EccFault::KeyCopy && word == ArrayWord::Body) word = ArrayWord::KeyA;
+        env_.inject(set, way, fault, word);
+        injected_.push_back({set, way, fault, env_.cycle()});
+        next_ = env_.cycle() + static_cast<uint64_t>(env_.random(150, 350));
+        return;
+      }
+    }
+  }
+
+  // Every fault that a lookup saw must have been handled once: one recovery per lost body, one report per lost key
+  void report() {
+    int seen[4] = {};
+    int made[4] = {};
+    for (const Injected& each : injected_) {
+      int kind = static_cast<int>(each.fault);
+      ++made[kind];
+      if (env_.last_decision(each.set) > each.cycle) ++seen[kind];
+    }
+    std::printf("  injected: %d single-bit (%d seen by a lookup), %d one-copy key (%d), %d body (%d), %d key (%d)\n",
+                made[0], seen[0], made[1], seen[1], made[2], seen[2], made[3], seen[3]);
+    int complete = 0;
+    for (const auto& [key, rec] : watch_.backinvs) {
+      if (rec.backinvs == kCores && rec.invacks == kCores && rec.cores.count() == static_cast<size_t>(kCores)) {
+        ++complete;
+      }
+    }
+    std::printf("  %d lookups started a recovery, %d recoveries answered by every core, %d lookups reported a lost "
+                "key\n",
+                watch_.recover_traces, complete, watch_.uncontained_traces);
+    if (watch_.recover_traces != seen[2]) env_.fail("lookups that started a recovery differ from the lost bodies seen");
+    if (complete != seen[2]) env_.fail("recoveries answered by every core differ from the lost bodies seen");
+    if (watch_.uncontained_traces != seen[3]) env_.fail("lookups that reported a lost key differ from the lost keys seen");
+    for (int kind = 0; kind < 4; ++kind) {
+      if (!seen[kind]) env_.fail("cover point not reached: a lookup that sees fault kind " + std::to_string(kind));
+    }
+    uint32_t corrected = env_.read_reg(BZD_CNT_CORR_OFFSET);
+    uint32_t uncorrectable = env_.read_reg(BZD_CNT_UNCORR_OFFSET);
+    if (corrected == 0) env_.fail("CNT_CORR is 0 after corrected errors were seen");
+    if (uncorrectable < static_cast<uint32_t>(seen[2] + seen[3])) {
+      env_.fail("CNT_UNCORR " + std::to_string(uncorrectable) + " is below the lost entries seen");
+    }
+  }
+
+ private:
+  struct Injected {
+    int set;
+    int way;
+    EccFault fault;
+    uint64_t cycle;
+  };
+  static constexpr std::array<EccFault, 6> kFaults = {EccFault::Single, EccFault::Body, EccFault::KeyCopy,
+                                                       EccFault::Single, EccFault::Key, EccFault::Body};
+
+  Env& env_;
+  RecoveryWatch watch_;
+  uint64_t next_ = 1000;
+  std::vector<Injected> injected_;
+};
+
+}  // namespace
+
+EccRandomHooks ecc_random_hooks() {
+  auto state = std::make_shared<std::unique_ptr<EccRandom>>();
+  EccRandomHooks hooks;
+  hooks.each_cycle = [state](Env& env) {
+    if (!*state) *state = std::make_unique<EccRandom>(env);
+    (*state)->step();
+  };
+  hooks.at_end = [state](Env&) {
+    if (*state) (*state)->report();
+    state->reset();
+  };
+  return hooks;
+}
+
+std::vector<RaceTest> ecc_tests() {
+  return {
+      {"ecc_single",
+       [](uint64_t seed) {
+         bool ok = true;
+         for (bool region : {false, true}) {
+           for (ArrayWord word : {ArrayWord::KeyA, ArrayWord::KeyB, ArrayWord::Body}) ok &= single_bit(seed, region, word);
+         }
+         return ok;
+       }},
+      {"ecc_key_copy", [](uint64_t seed) { return key_copy(seed, ArrayWord::KeyA) & key_copy(seed, ArrayWord::KeyB); }},
+      {"ecc_invalid_body", invalid_body},
+      {"ecc_key_lost", key_lost},
+      {"ecc_body_block", [](uint64_t seed) { return body_block(seed, false) & body_block(seed, true); }},
+      {"ecc_full_region", full_region},
+      {"ecc_several_ways", several_ways},
+      {"ecc_locked_entry", [](uint64_t seed) { return locked_entry(seed, false); }},
+      {"ecc_grant_in_flight", [](uint64_t seed) { return locked_entry(seed, true); }},
+      {"ecc_flush_step", flush_step},
+  };
+}
+
+}  // namespace bzd
