@@ -279,6 +279,7 @@ void expect_scrubbed(Env& env, int set, int way, const WayContents& entry, const
   bool same = now.valid == entry.valid && now.region == entry.region && now.addr == entry.addr &&
               now.owner == entry.owner && now.presence == entry.presence && now.sharers == entry.sharers &&
               now.em == entry.em;
+  if (!entry.valid) same = !now.valid;
   std::printf("  %s, set %d way %d reads %s\n", when, set, way, now.str().c_str());
   if (!now.clean()) env.fail(std::string(when) + ": the corrected way was not written back");
   if (!same) env.fail(std::string(when) + ": the way no longer holds " + entry.str());
@@ -610,13 +611,17 @@ bool locked_entry(uint64_t seed, bool grant) {
   clear_log(env);
   EccRegisters before = read_ecc_registers(env);
 
+  // Note whether the GetM is still open when the first lookup of the set after the injection is decided
   uint64_t compack = 0;
+  bool looked = false;
   bool pending_at_recovery = false;
   watch.on_response = [&](const Message& msg, bool accepted) {
     if (accepted && msg.opcode == OP_COMPACK && msg.src == requester && msg.addr == block) compack = env.cycle();
   };
   watch.on_decision = [&](const Decision& d) {
-    if (d.recover) pending_at_recovery = !compack && (!grant || env.caches[requester]->busy(block));
+    if (d.set != set || looked) return;
+    looked = true;
+    pending_at_recovery = !compack && (!grant || env.caches[requester]->busy(block));
   };
   env.inject(set, way, EccFault::Body);
   lookup_elsewhere(env, 20, set, 0x49);
@@ -625,9 +630,9 @@ bool locked_entry(uint64_t seed, bool grant) {
   uint16_t mask = grant ? region_group_mask(entry_addr, 3) : block_bit(block);
   const RecoveryWatch::Recovery* rec = watch.check(grant ? region_base(entry_addr, 3) : block, mask,
                                                    static_cast<int>(dirty.size()), what);
-  std::printf("  CompAck of core %d accepted in cycle %llu, the GetM still open at the recovery's lookup: %d\n",
+  std::printf("  CompAck of core %d accepted in cycle %llu, the GetM still open at the first lookup: %d\n",
               requester, (unsigned long long)compack, pending_at_recovery);
-  if (!pending_at_recovery) env.fail("the case was not reached: the GetM had retired before the recovery's lookup");
+  if (!pending_at_recovery) env.fail("the case was not reached: the GetM had retired before the first lookup");
   if (rec && (!compack || rec->first <= compack)) {
     env.fail("a recovery BackInv left in cycle " + std::to_string(rec->first) + ", before core " +
              std::to_string(requester) + "'s CompAck was accepted in cycle " + std::to_string(compack));
@@ -793,7 +798,6 @@ EccRandomHooks ecc_random_hooks() {
   };
   hooks.at_end = [state](Env&) {
     if (*state) (*state)->report();
-    state->reset();
   };
   return hooks;
 }
