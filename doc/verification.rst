@@ -491,6 +491,15 @@ top_compress           1          32,768 private blocks in whole regions at     
 top_registers          1          response-in framing and rejected responses,      passes
                                   register map, unmapped reads, refused MODE
                                   writes only when refused
+top_ecc                1          single-bit and one-copy key errors corrected,    STATUS_ECC
+                                  counted and written back, lost keys, lost
+                                  bodies of block and region entries, the full
+                                  dirty 16-block region (R7), several lost ways
+                                  of one set, a locked entry, recovery beside a
+                                  grant in flight (D4), a flush step (see ECC
+                                  tests)
+top_ecc_random         1 2        the traffic of ``top_random`` with errors of     STATUS_RANDOM
+                                  every kind injected into quiet sets
 tracker_fields         1          acknowledgement fields that a tracker must       passes
                                   ignore (unused masks)
 ====================== ========== ================================================ ===========
@@ -501,8 +510,7 @@ document), which no test can catch.
 The six mode suites at two seeds add about ten minutes of CPU time to
 ``make test``, about two minutes on 8 cores.
 
-The top-level tests do not yet cover ECC injection and recovery (R7), or
-malformed flits on request in. ``top_modes`` resets the slice while a drain
+The top-level tests do not cover malformed flits on request in. ``top_modes`` resets the slice while a drain
 runs on an idle slice and while it is flushed, and ``top_reset`` in traffic.
 
 Some checks cannot run in some modes or are not reached at all, as follows.
@@ -514,8 +522,6 @@ Some checks cannot run in some modes or are not reached at all, as follows.
   the mode cannot reach (see Race cover points).
 * The stale Get from the recorded owner (type 9) and malformed messages
   (type 4) are not injected, because the cache models never send them.
-* The corrected and uncorrectable interrupt classes and their log types are
-  not exercised, since the top level has no ECC injection yet.
 * ERR_COUNT saturation is not reached, which would take 2^32 events.
 
 Reset tests
@@ -623,28 +629,138 @@ block-only                   above 0     not run, the mode change stops at
                                          STATUS flushed
 ============================ =========== ====================================
 
-The following cases are planned for the features that are not built yet.
+ECC tests
+---------
 
-=============================== =====================================================
-Case                            Test
-=============================== =====================================================
-Recovery beside a grant in      A GetM extends core 1's region entry and its LLC data
-flight (design review D4)       is delayed. A lookup of another block of the set
-                                finds an uncorrectable body error on that entry. The
-                                recovery BackInvs must not reach core 1 before its
-                                CompAck, and a later GetS of the block must be
-                                forwarded or invalidate core 1, never granted E.
-Key word lost on one copy (D6)  Two bits flipped in key copy A of a region entry
-                                whose owner holds dirty blocks. The entry is still
-                                found through copy B, the error counts as corrected
-                                and is written back.
-Both key copies lost (D6)       Both copies flipped. The way is invalidated and
-                                logged as uncontained (type 12).
-Full dirty region, body lost    An uncorrectable body on a full, dirty 16-block
-(R7)                            region entry. One BackInv per core with the region
-                                mask, sixteen WbData, the lock held until the 128th
-                                InvAck.
-=============================== =====================================================
+The harness injects errors into the directory array through the DPI
+functions of the macro models (SECDED code, "Injecting errors"). To find the
+way of a set that holds an entry, it reads both key copies and the body of
+every way with ``peek_bit`` and decodes them with its own SECDED decoder,
+which it builds from the column order given there. Key copy A is used unless
+it is uncorrectable, as in the array. The entry's address is rebuilt from the
+tag, the set and the home id. The harness then flips bits of one codeword,
+checks that the word now decodes as intended, and tells the reference model
+(``RefModel::inject``) the set, the way, the entry and the fault.
+
+=========== ================================= ===================================
+Fault       Bits flipped                      Outcome in the specification
+=========== ================================= ===================================
+Single      one bit of key copy A, key copy   corrected, written back, type 10
+            B or the body
+KeyCopy     two bits of one key copy          the other copy is used, counted as
+                                              corrected
+Body        two bits of the body              recovery, type 11 (counted as
+                                              corrected in an invalid way)
+Key         two bits of each key copy         way invalidated, uncontained,
+                                              type 12
+=========== ================================= ===================================
+
+Bits of a set are flipped only while no request of that set is accepted and
+undecided and no decision of the set has been made for 32 cycles (48 in the
+random test). Every write record of the set has then left the write buffer,
+so no buffered record can overwrite the flip or hide it behind its patch. The
+harness fails a run that injects at any other time. Blocks that the model
+reports as uncontained (``RefModel::uncontained_blocks()``) are exempt from
+the invariants and the data checks from then on, including the cache models'
+checks of the snoops they receive.
+
+Each case of ``top_ecc`` starts from reset at region size 8, unless the table
+says otherwise, clears the error log and IRQ_STATUS before it injects, and
+reads CNT_CORR, CNT_UNCORR, CNT_DIRINV, ERR_INFO, ERR_ADDR, ERR_COUNT,
+IRQ_STATUS and ``irq`` through the register header. The lookups of one set
+are at least three cycles apart, so the counts below are exact by the
+counting rule of the specification. At its end every case also compares all
+counters, the log and IRQ_STATUS with the model.
+
+======================== =================================== ==================================================
+Case                     Fault                               What must happen
+======================== =================================== ==================================================
+``ecc_single``           one bit in key copy A, key copy B   The next lookup of the set adds 1 to CNT_CORR and
+                         and the body, of a block entry      logs type 10 with source 0xFF and address 0,
+                         S {2, 3} and of a region entry      IRQ_STATUS bit 2 and ``irq`` are set, and the way
+                         with two dirty blocks               then reads clean with the same entry. A second
+                                                             lookup adds nothing. A GetM still invalidates both
+                                                             sharers, and a GetS is still forwarded to the owner.
+``ecc_key_copy``         two bits in key copy A, then in     A GetS of one block is forwarded to the owner, so
+                         copy B, of a region entry with      the entry was found through the other copy. CNT_CORR
+                         three dirty blocks                  adds 1, the way is written back and a later lookup
+                                                             adds nothing.
+``ecc_invalid_body``     two body bits of an invalid way     Counted as corrected (type 10) and cleared by the
+                                                             write-back.
+``ecc_key_lost``         both key copies of a region entry   The lookup of the set's block entry reports the
+                         beside a block entry S              loss, its request waits, and no snoop is sent.
+                                                             CNT_UNCORR adds 1, type 12, IRQ_STATUS bit 3. The
+                                                             way reads invalid, the owner keeps its blocks in M
+                                                             and the model lists them as uncontained. A later
+                                                             lookup adds nothing.
+``ecc_body_block``       the body of a block entry S with    One recovery: one BackInv to each core with the
+                         four sharers, and of one in EM      block's bit, 128 InvAcks and, for the dirty block,
+                         whose owner holds it dirty          one WbData. CNT_UNCORR adds 1 and CNT_DIRINV 128,
+                                                             type 11. Every holder gives the block up, the LLC
+                                                             holds the last store, and a later GetS gets E.
+``ecc_full_region``      the body of a full dirty 16-block   One BackInv per core with the region's first block
+                         region entry at region size 16,     and mask 0xFFFF, sixteen WbData. A GetS of a block
+                         set through the mode sequence       of the region, sent when the recovery starts,
+                                                             waits and is decided only after the 128th InvAck,
+                                                             which core 127 sends 300 cycles late.
+``ecc_several_ways``     the bodies of ways 1 to 3 of a set  One miss meets all three. Each lookup takes one
+                         of four region entries, injected    lost way, the lowest first, so three recoveries
+                         from way 3 down                     start, and their tracker ids rise with the way
+                                                             because a new transaction takes the lowest free
+                                                             tracker. Way 0 is untouched.
+``ecc_locked_entry``     the body of a block entry EM {4}    No recovery BackInv leaves before the GetM's
+                         whose GetM on S still waits for a   CompAck is accepted, which is later than the
+                         late InvAck and then a late         recovery's 512-cycle hold would allow.
+                         CompAck
+``ecc_grant_in_flight``  the body of core 1's region entry   Recovery beside a grant in flight (design review
+                         after a GetM extended it, while     D4). No recovery BackInv leaves before core 1's
+                         the LLC holds its data back for     CompAck is accepted, core 1 gives both blocks up
+                         300 cycles                          with their data, and a later GetS of the block
+                                                             gets E with core 1's store.
+``ecc_flush_step``       the body of a region entry with     A flush step of the change to region size 4
+                         three dirty blocks, before a mode   recovers the entry (one BackInv per core with the
+                         change                              region's mask, three WbData), and the change
+                                                             completes with the LLC holding every store.
+======================== =================================== ==================================================
+
+Every recovery must send its first BackInv no sooner than 512 cycles after
+the lookup that started it, and a lookup that starts a recovery or reports a
+lost key must leave its request waiting.
+
+``top_ecc_random`` runs the traffic of ``top_random`` (loads, stores and
+evictions, 1% hostile messages, LLC backpressure, late credits and skewed
+latency) over 24 sets of four regions, with the lock bursts and fold chases
+but without staged folds. From cycle 1,000 on, every 150 to 350 cycles it
+flips bits in a valid, clean way of a quiet set, drawn from the seed, with
+the faults in the order Single, Body, KeyCopy, Single, Key, Body. After the
+drain it requires that a later lookup saw every kind of fault at least once,
+that exactly one lookup started a recovery for every lost body that a lookup
+saw and every such recovery was answered by all 128 cores, that exactly one
+lookup reported every lost key that a lookup saw, and that CNT_UNCORR is at
+least the number of lost entries seen. The counters, the log and IRQ_STATUS
+are then compared with the model, which gives their exact values.
+
+In the D4 case the later GetS is granted E, not forwarded. The recovery
+invalidates core 1's region entry and takes both blocks from core 1 once its
+CompAck is in, so the block is untracked when the GetS arrives, and the
+invariants and the data check show that core 1 no longer holds it.
+
+The ECC tests do not cover the following.
+
+* A single-phase grant, such as the extension in ``ecc_grant_in_flight``, is
+  acknowledged within 511 cycles of its grant, so its CompAck always comes
+  before the 512-cycle hold of a recovery decided after it. That case alone
+  cannot tell the hold from the rule that waits for older trackers, and
+  ``ecc_locked_entry`` covers the rule with a GetM whose Invs are answered late.
+* Lookups of one set closer than three cycles, hard faults corrected on every
+  lookup, and correctable errors in several ways of one set, whose counts the
+  specification bounds but does not fix, are not injected by the directed
+  cases. The random test meets some of them and relies on the model.
+* A lookup that finds no free tracker for its recovery is not forced.
+* The pseudo-LRU bits have no ECC and are not flipped.
+* The model keeps entries, not ways, so it is not told of a fault in an
+  invalid way. ``ecc_invalid_body`` checks its own figures and then clears
+  CNT_CORR and the log in the slice and the model before the register check.
 
 ``top_random`` fails a seed that misses any of these cover points.
 

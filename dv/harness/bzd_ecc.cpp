@@ -20,6 +20,14 @@ constexpr uint32_t kLogSource = 0xFF;
 // Extra mesh delay that keeps one core's acknowledgement or CompAck back, well inside the screening bound
 constexpr int kHoldBack = 300;
 
+// Delays of a GetM on S whose tracker outlives the hold of a recovery: a sharer's InvAck and then the CompAck come
+// late, each within the screening bound of 511 cycles
+constexpr int kLateInvAck = 440;
+constexpr int kLateCompAck = 400;
+
+// Cycles from a recovery's decision before its first BackInv may leave
+constexpr uint64_t kRecoveryHold = 512;
+
 // Registers that an ECC case reads before and after its lookups
 struct EccRegisters {
   uint32_t corrected = 0;
@@ -145,6 +153,7 @@ class RecoveryWatch {
 
   int recover_traces = 0;
   int uncontained_traces = 0;
+  uint64_t first_recover = 0;
   uint64_t snoops = 0;
   std::map<std::pair<int, int>, Recovery> backinvs;
 
@@ -169,6 +178,11 @@ class RecoveryWatch {
     if (rec.backinvs != kCores || rec.cores.count() != static_cast<size_t>(kCores) || rec.mixed) {
       env_.fail(std::string(what) + ": the recovery did not send exactly one BackInv to every core");
     }
+    if (recover_traces && rec.first < first_recover + kRecoveryHold) {
+      env_.fail(std::string(what) + ": a recovery BackInv left in cycle " + std::to_string(rec.first) +
+                ", sooner than " + std::to_string(kRecoveryHold) + " cycles after the recovery's lookup in cycle " +
+                std::to_string(first_recover));
+    }
     if (rec.mask != mask) env_.fail(std::string(what) + ": recovery mask " + hex(rec.mask) + ", expected " + hex(mask));
     if (rec.invacks != kCores) env_.fail(std::string(what) + ": " + std::to_string(rec.invacks) + " InvAcks accepted");
     if (wbdata >= 0 && rec.wbdata != wbdata) {
@@ -188,7 +202,7 @@ class RecoveryWatch {
         env_.fail("the lookup that found a lost entry also decided its request: " + d.str());
       }
     }
-    if (d.recover) ++recover_traces;
+    if (d.recover && !recover_traces++) first_recover = env_.cycle();
     if (d.uncontained) ++uncontained_traces;
     if (on_decision) on_decision(d);
   }
@@ -410,6 +424,9 @@ bool key_lost(uint64_t seed) {
   if (watch.snoops != snoops) env.fail("a snoop was sent for a lost key");
   expect_ecc(env, before, {0, 1, 0, BZD_ELOG_UE_KEY, 1}, "after the lookup");
   expect_invalidated(env, set, way, entry, false, "after the lookup");
+  std::string lost;
+  for (Addr addr : env.model.uncontained_blocks()) lost += " " + hex(addr);
+  std::printf("  uncontained blocks of the model:%s\n", lost.empty() ? " none" : lost.c_str());
   for (Addr addr : blocks) {
     expect_state(env, owner, addr, LineState::M, "owner of an untracked block");
     if (!env.exempt(addr)) env.fail("the model does not list " + hex(addr) + " among the uncontained blocks");
@@ -595,12 +612,13 @@ bool locked_entry(uint64_t seed, bool grant) {
     block = entry_addr = make_shared(env, set, 0x37, {2, 3});
     dirty = {block};
 
-    // The GetM's CompAck is held back
+    // The GetM waits for a late InvAck and then for a late CompAck, so its tracker outlives the recovery's hold
+    env.knobs.extra_to_home[2] = kLateInvAck;
     env.caches[requester]->store(block, 2);
-    env.knobs.extra_to_home[requester] = kHoldBack;
   }
   env.run_until([&] { return env.model.record(block).state != (grant ? DirState::I : DirState::S); }, 400,
                 "the GetM's decision");
+  if (!grant) env.knobs.extra_to_home[requester] = kLateCompAck;
   env.run(20);
   env.knobs.llc_latency_min = env.knobs.llc_latency_max = race_knobs().llc_latency_min;
   settle(env, set);
@@ -626,6 +644,7 @@ bool locked_entry(uint64_t seed, bool grant) {
   env.inject(set, way, EccFault::Body);
   lookup_elsewhere(env, 20, set, 0x49);
   env.knobs.extra_to_home[requester] = 0;
+  env.knobs.extra_to_home[2] = 0;
 
   uint16_t mask = grant ? region_group_mask(entry_addr, 3) : block_bit(block);
   const RecoveryWatch::Recovery* rec = watch.check(grant ? region_base(entry_addr, 3) : block, mask,
@@ -702,6 +721,11 @@ bool invalid_body(uint64_t seed) {
   lookup_elsewhere(env, 21, set, 0x4b);
   expect_ecc(env, before, {1, 0, 0, BZD_ELOG_CORRECTED, 1}, "after the second lookup");
   if (watch.recover_traces || watch.uncontained_traces) env.fail("an invalid way was reported as lost");
+
+  // The model keeps no invalid ways, so clear what this case checked above before the register check
+  env.write_reg(BZD_CNT_CORR_OFFSET, 0);
+  env.model.clear_counter(CNT_CORR);
+  clear_log(env);
   return finish_race(env, Covers(), what);
 }
 

@@ -493,6 +493,10 @@ void Env::process_edge() {
       for (int index = 0; index < kGroupBlocks; ++index) dirty_blocks_.insert(group_base(d.victim_addr) + index);
     }
   }
+  if (!traces_.empty()) {
+    std::vector<Addr> lost = model.uncontained_blocks();
+    exempt_ = std::set<Addr>(lost.begin(), lost.end());
+  }
   traces_.clear();
 
   // Outbound messages
@@ -682,6 +686,15 @@ bool Env::drain(uint64_t limit) {
 
 // Registers
 
+// Step until an APB access completes, however many failures the run has seen. An access that never completes is
+// dropped, so that its callback cannot run after its caller has returned.
+void Env::complete_access(const bool& done, const char* what) {
+  for (int count = 0; count < 100 && !done; ++count) step();
+  if (done) return;
+  fail(std::string("timed out waiting for ") + what);
+  apb.abandon();
+}
+
 uint32_t Env::read_reg(uint32_t offset, bool* error) {
   uint32_t value = 0;
   bool done = false;
@@ -690,7 +703,7 @@ uint32_t Env::read_reg(uint32_t offset, bool* error) {
               if (error) *error = err;
               done = true;
             }});
-  run_until([&] { return done; }, 100, "an APB read");
+  complete_access(done, "an APB read");
   return value;
 }
 
@@ -701,7 +714,7 @@ bool Env::write_reg(uint32_t offset, uint32_t value) {
               error = err;
               done = true;
             }});
-  run_until([&] { return done; }, 100, "an APB write");
+  complete_access(done, "an APB write");
   return !error;
 }
 
@@ -771,7 +784,7 @@ bool Env::commit_mode() {
               error = err;
               done = true;
             }});
-  run_until([&] { return done; }, 100, "an APB write");
+  complete_access(done, "an APB write");
   bool applied = model.commit(cycle_);
   if (error) fail("CONTROL write answered with PSLVERR");
   uint32_t mode = read_reg(BZD_MODE_OFFSET) & (BZD_MODE_RLOG_MASK | BZD_MODE_HASH_MASK | BZD_MODE_LAZY_MASK);
@@ -1144,6 +1157,10 @@ bool Env::inject(int set, int way, EccFault fault, ArrayWord word) {
     return false;
   }
   WayContents before = peek_way(set, way);
+  if (!before.valid && fault != EccFault::Body) {
+    fail("only a lost body is injected into an invalid way, since the key of any other fault must name an entry");
+    return false;
+  }
   if (!before.clean()) {
     fail("set " + std::to_string(set) + " way " + std::to_string(way) + " already reads with an error: " + before.str());
     return false;
@@ -1182,7 +1199,13 @@ bool Env::inject(int set, int way, EccFault fault, ArrayWord word) {
   std::printf("  cycle %llu: %s flipped in set %d way %d (%s), word bits%s\n", (unsigned long long)cycle_,
               fault_name(fault), set, way, before.str().c_str(), text.c_str());
   if (!as_intended) fail("the flipped way decodes as " + after.str());
-  model.inject(cycle_, set, way, before.addr, before.region, before.region ? before.owner : -1, fault);
+
+  // The model keeps entries, not ways, so it is told only of faults in valid entries
+  if (before.valid) {
+    model.inject(cycle_, set, way, before.addr, before.region, before.region ? before.owner : -1, fault);
+  } else {
+    std::printf("  the model is not told of a fault in an invalid way\n");
+  }
   return as_intended;
 }
 

@@ -220,6 +220,10 @@ class ApbDriver {
   };
   void push(const Access& access) { queue_.push_back(access); }
   bool idle() const { return queue_.empty() && phase_ == 0; }
+  void abandon() {
+    queue_.clear();
+    phase_ = 0;
+  }
   void drive(Vbzd_top& top);
   void sample(Vbzd_top& top);
 
@@ -417,6 +421,7 @@ class Env {
   void process_edge();
   void check_credit_pins();
   void finish_cycle();
+  void complete_access(const bool& done, const char* what);
   void drive_raw(Vbzd_top& top);
   void sample_raw(Vbzd_top& top);
 
