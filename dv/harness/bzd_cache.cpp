@@ -216,6 +216,7 @@ void Cache::receive(const Message& msg) {
         env_.fail("core " + std::to_string(id_) + " got a PutAck for no outstanding Put: " + msg.str());
         return;
       }
+      env_.put_acked(id_, msg.txn, msg.addr);
       writebacks_.erase(it->second);
       puts_.erase(it);
       ++completed_;

@@ -25,6 +25,9 @@ constexpr int kHoldBack = 300;
 constexpr int kLateInvAck = 440;
 constexpr int kLateCompAck = 400;
 
+// Extra delay of a PutAck, within the 511 cycles that a cache may take to receive it
+constexpr int kLatePutAck = 400;
+
 // Cycles from a recovery's decision before its first BackInv may leave
 constexpr uint64_t kRecoveryHold = 512;
 
@@ -667,6 +670,52 @@ bool locked_entry(uint64_t seed, bool grant) {
   return finish_race(env, Covers(), what);
 }
 
+// A PutM decided before a recovery of its region, with its PutAck still in the mesh, while another core takes the
+// block in M and stores. The recovery's hold lets the PutAck clear the owner's writeback buffer first, so the stale
+// copy never reaches the LLC after the newer store.
+
+bool putm_across_recovery(uint64_t seed) {
+  const char* what = "PutM with its PutAck in flight across a recovery of its region";
+  std::printf("-- %s\n", what);
+  Env env(race_knobs(), seed, "ecc_putm_recovery");
+  if (!start_race(env)) return false;
+  RecoveryWatch watch(env);
+  int set = 320;
+  int owner = 1;
+  int writer = 3;
+  std::vector<Addr> blocks = make_region(env, owner, set, 0x3b, 2);
+  Addr block = blocks[1];
+
+  // Evict with the PutAck late, then let another core write the block
+  env.knobs.extra_from_home[owner] = kLatePutAck;
+  env.caches[owner]->evict(block, 2);
+  env.run_until([&] { return env.model.record(block).state == DirState::I; }, 200, "the PutM's decision");
+  env.caches[writer]->store(block, 2);
+  env.run_until([&] { return env.caches[writer]->state(block) == LineState::M; }, 200, "the writer's store");
+  settle(env, set);
+  int way = locate(env, set, blocks[0], true, owner);
+  clear_log(env);
+  EccRegisters before = read_ecc_registers(env);
+
+  bool buffered = false;
+  watch.on_decision = [&](const Decision& d) {
+    if (d.recover) buffered = env.caches[owner]->busy(block);
+  };
+  env.inject(set, way, EccFault::Body);
+  lookup_elsewhere(env, 20, set, 0x4c);
+  env.knobs.extra_from_home[owner] = 0;
+  std::printf("  the owner's writeback buffer still held the block at the recovery's lookup: %d\n", buffered);
+  if (!buffered) env.fail("the case was not reached: the PutAck had arrived before the recovery's lookup");
+
+  // Two WbData: the owner's other block and the writer's store, never the stale copy of the PutM
+  watch.check(blocks[0], region_group_mask(blocks[0], 3), 2, what);
+  expect_ecc(env, before, {0, 1, kCores, BZD_ELOG_UE_BODY, 1}, "after the recovery");
+  expect_given_up(env, writer, {block}, "writer after the recovery");
+  expect_given_up(env, owner, {blocks[0]}, "owner after the recovery");
+  reload(env, 9, block);
+  return finish_race(env, Covers(), what);
+}
+
 // A lost body found by a flush step of a mode change
 
 bool flush_step(uint64_t seed) {
@@ -844,6 +893,7 @@ std::vector<RaceTest> ecc_tests() {
       {"ecc_several_ways", several_ways},
       {"ecc_locked_entry", [](uint64_t seed) { return locked_entry(seed, false); }},
       {"ecc_grant_in_flight", [](uint64_t seed) { return locked_entry(seed, true); }},
+      {"ecc_putm_recovery", putm_across_recovery},
       {"ecc_flush_step", flush_step},
   };
 }

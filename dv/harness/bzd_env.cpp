@@ -486,6 +486,9 @@ void Env::process_edge() {
       --set_open_[static_cast<size_t>(open->second)];
       open_requests_.erase(open);
     }
+    if (!d.parked && (d.opcode == OP_PUTS || d.opcode == OP_PUTE || d.opcode == OP_PUTM)) {
+      put_decisions_[std::make_tuple(d.src, d.txn, d.addr)] = cycle_;
+    }
     model.decide(cycle_, d);
     if (decision_hook) decision_hook(d);
     dirty_blocks_.insert(d.addr);
@@ -839,6 +842,7 @@ void Env::restart(int cycles) {
   open_requests_.clear();
   std::fill(set_open_.begin(), set_open_.end(), 0);
   exempt_.clear();
+  put_decisions_.clear();
   model.reset();
   reset(cycles);
 }
@@ -1142,6 +1146,19 @@ std::vector<int> Env::flip_word(int set, int way, ArrayWord word, int bits) {
   return flipped;
 }
 
+// A recovery relies on every PutAck reaching its core within 511 cycles of the lookup that decided its Put
+// (interface specification, "Obligations of a cache"), so the mesh must keep to that once errors are injected
+void Env::put_acked(int core, int txn, Addr addr) {
+  auto found = put_decisions_.find(std::make_tuple(core, txn, addr));
+  if (found == put_decisions_.end()) return;
+  uint64_t delay = cycle_ - found->second;
+  put_decisions_.erase(found);
+  if (injected_ && delay > kAckDelayLimit) {
+    fail("the PutAck of " + hex(addr) + " reached core " + std::to_string(core) + " " + std::to_string(delay) +
+         " cycles after its Put was decided, " + std::to_string(kAckDelayLimit) + " allowed");
+  }
+}
+
 // A set whose lookups are all decided, with no decision for some cycles, so its write records have drained
 bool Env::set_quiet(int set, uint64_t cycles) const {
   size_t index = static_cast<size_t>(set);
@@ -1200,6 +1217,8 @@ bool Env::inject(int set, int way, EccFault fault, ArrayWord word) {
               fault_name(fault), set, way, before.str().c_str(), text.c_str());
   if (!as_intended) fail("the flipped way decodes as " + after.str());
 
+  injected_ = true;
+
   // The model keeps entries, not ways, so it is told only of faults in valid entries
   if (before.valid) {
     model.inject(cycle_, set, way, before.addr, before.region, before.region ? before.owner : -1, fault);
@@ -1247,6 +1266,7 @@ void Env::reset_system(int cycles, bool offer_partial) {
   open_requests_.clear();
   std::fill(set_open_.begin(), set_open_.end(), 0);
   exempt_.clear();
+  put_decisions_.clear();
   snoop_credit_times_.clear();
   response_credit_times_.clear();
   llc_valid_prev_ = false;

@@ -376,6 +376,9 @@ class Env {
   bool set_quiet(int set, uint64_t cycles) const;
   uint64_t last_decision(int set) const { return set_last_decision_[static_cast<size_t>(set)]; }
 
+  // A PutAck that reaches its core, timed from its Put's decision once errors have been injected
+  void put_acked(int core, int txn, Addr addr);
+
   // Blocks that an uncontained key error took out of the directory, exempt from invariants and data checks
   bool exempt(Addr addr) const { return !exempt_.empty() && exempt_.count(addr); }
 
@@ -491,6 +494,8 @@ class Env {
   std::vector<int> set_open_ = std::vector<int>(kSets, 0);
   std::vector<uint64_t> set_last_decision_ = std::vector<uint64_t>(kSets, 0);
   std::set<Addr> exempt_;
+  bool injected_ = false;
+  std::map<std::tuple<int, int, Addr>, uint64_t> put_decisions_;
   std::map<std::pair<int, int>, void*> macro_scopes_;
   void* macro_scope(int set, int way);
 
