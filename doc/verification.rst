@@ -294,7 +294,8 @@ outbound messages and inbound acknowledgements of the same cycle.
 Component                   Behaviour
 =========================== ======================================================
 Cache models (128)          MESI L2 with a small capacity, a writeback buffer that
-                            answers snoops with its data, one request or Put per
+                            answers snoops with its data (once, after which the
+                            copy is clean), one request or Put per
                             block, CompAck on every grant, and the obligations of
                             a cache in the specification. Stores write unique
                             values.
@@ -382,6 +383,9 @@ The harness fails a run on any of the following.
 * A head accepted on request in later than the third cycle after the MODE
   write, until the commit.
 * A Flush before every Write has its WriteDone.
+* Once a run has injected an error, a PutAck that reaches its core more than
+  511 cycles after its Put was decided, since a recovery relies on that bound
+  (interface specification, "Obligations of a cache").
 * An InvAck, FwdAck or CompAck accepted more than 511 cycles after the
   snoop or grant that it answers. This is the longest delay for which the
   generation screens acknowledgements (interface specification, "Tracker id
@@ -491,21 +495,23 @@ top_compress           1          32,768 private blocks in whole regions at     
 top_registers          1          response-in framing and rejected responses,      passes
                                   register map, unmapped reads, refused MODE
                                   writes only when refused
-top_ecc                1          single-bit and one-copy key errors corrected,    STATUS_ECC
-                                  counted and written back, lost keys, lost
-                                  bodies of block and region entries, the full
-                                  dirty 16-block region (R7), several lost ways
-                                  of one set, a locked entry, recovery beside a
-                                  grant in flight (D4), a flush step (see ECC
-                                  tests)
-top_ecc_random         1 2        the traffic of ``top_random`` with errors of     STATUS_RANDOM
+top_ecc                1          single-bit and one-copy key errors corrected,    passes
+                                  counted and written back, a lost body in an
+                                  invalid way (see ECC tests)
+top_ecc_recovery       1          lost keys, lost bodies of block and region       fails
+                                  entries, the full dirty 16-block region (R7),
+                                  several lost ways of one set, a locked entry,
+                                  recovery beside a grant in flight (D4), a PutM
+                                  across a recovery, a flush step
+top_ecc_random         1 2        the traffic of ``top_random`` with errors of     fails
                                   every kind injected into quiet sets
 tracker_fields         1          acknowledgement fields that a tracker must       passes
                                   ignore (unused masks)
 ====================== ========== ================================================ ===========
 
-The only entry of dv/known_issues.txt is the mutant ``m12`` (see the mutants
-document), which no test can catch.
+dv/known_issues.txt lists the mutant ``m12`` (see the mutants document), which
+no test can catch, and ``top_ecc_recovery`` and ``top_ecc_random``, which
+fail while the slice does not recover lost entries.
 
 The six mode suites at two seeds add about ten minutes of CPU time to
 ``make test``, about two minutes on 8 cores.
@@ -664,7 +670,9 @@ reports as uncontained (``RefModel::uncontained_blocks()``) are exempt from
 the invariants and the data checks from then on, including the cache models'
 checks of the snoops they receive.
 
-Each case of ``top_ecc`` starts from reset at region size 8, unless the table
+The cases below run in two entries. ``top_ecc`` runs ``ecc_single``,
+``ecc_key_copy`` and ``ecc_invalid_body``, and ``top_ecc_recovery`` runs the
+others. Each case starts from reset at region size 8, unless the table
 says otherwise, clears the error log and IRQ_STATUS before it injects, and
 reads CNT_CORR, CNT_UNCORR, CNT_DIRINV, ERR_INFO, ERR_ADDR, ERR_COUNT,
 IRQ_STATUS and ``irq`` through the register header. The lookups of one set
@@ -717,6 +725,13 @@ Case                     Fault                               What must happen
                          the LLC holds its data back for     CompAck is accepted, core 1 gives both blocks up
                          300 cycles                          with their data, and a later GetS of the block
                                                              gets E with core 1's store.
+``ecc_putm_recovery``    the body of core 1's region entry   Core 1's PutM of one block is decided and its
+                         after core 1's PutM of one block    PutAck is held 400 cycles in the mesh, and core 3
+                         is decided, with the PutAck still   takes the block in M and stores before the
+                         on its way                          recovery's lookup. The recovery gets exactly two
+                                                             WbData (core 1's other block and core 3's store),
+                                                             never the stale copy in core 1's writeback buffer,
+                                                             and a later GetS returns core 3's store.
 ``ecc_flush_step``       the body of a region entry with     A flush step of the change to region size 4
                          three dirty blocks, before a mode   recovers the entry (one BackInv per core with the
                          change                              region's mask, three WbData), and the change

@@ -35,7 +35,7 @@ $(foreach test,$(TOP_MODE_SUITES),$(eval $(test)_SEEDS := 1 2))
 TOP_SHARED_TESTS := top_directed top_perf top_throughput top_modes top_quiet top_races top_races16 top_storm \
   top_folds top_early_invack top_murphi top_murphi_reset_mode top_reset top_compress \
   top_registers
-TOP_SHARED_TESTS += top_errors top_ecc top_ecc_random $(TOP_MODE_SUITES)
+TOP_SHARED_TESTS += top_errors top_ecc top_ecc_recovery top_ecc_random $(TOP_MODE_SUITES)
 TESTS += $(TOP_SHARED_TESTS)
 
 top_directed_ARGS := +test=directed
@@ -69,8 +69,9 @@ top_compress_ARGS := +test=compress
 # Rejected responses, the register map and a refused mode write
 top_registers_ARGS := +test=registers
 
-# Error injection into the directory array, directed and under random traffic
+# Error injection into the directory array: corrected errors, lost keys and bodies, and random traffic
 top_ecc_ARGS := +test=ecc
+top_ecc_recovery_ARGS := +test=ecc_recovery
 top_ecc_random_ARGS := +test=ecc_random
 top_ecc_random_SEEDS := 1 2
 
