@@ -726,12 +726,13 @@ Case                     Fault                               What must happen
                          300 cycles                          with their data, and a later GetS of the block
                                                              gets E with core 1's store.
 ``ecc_putm_recovery``    the body of core 1's region entry   Core 1's PutM of one block is decided and its
-                         after core 1's PutM of one block    PutAck is held 400 cycles in the mesh, and core 3
-                         is decided, with the PutAck still   takes the block in M and stores before the
-                         on its way                          recovery's lookup. The recovery gets exactly two
-                                                             WbData (core 1's other block and core 3's store),
-                                                             never the stale copy in core 1's writeback buffer,
-                                                             and a later GetS returns core 3's store.
+                         after core 1's PutM of one block    PutAck is held 400 cycles on response out, while
+                         is decided, with the PutAck still   snoops to core 1 are not delayed, and core 3 takes
+                         on its way                          the block in M and stores before the recovery's
+                                                             lookup. The recovery gets exactly two WbData (core
+                                                             1's other block and core 3's store), never the
+                                                             stale copy in core 1's writeback buffer, and a
+                                                             later GetS returns core 3's store.
 ``ecc_flush_step``       the body of a region entry with     A flush step of the change to region size 4
                          three dirty blocks, before a mode   recovers the entry (one BackInv per core with the
                          change                              region's mask, three WbData), and the change

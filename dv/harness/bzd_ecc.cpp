@@ -90,8 +90,8 @@ void expect_ecc(Env& env, const EccRegisters& before, const EccExpect& want, con
     if (expected < 0) return;
     bool ok = want.at_least ? seen >= expected : seen == expected;
     if (!ok) {
-      env.fail(std::string(when) + ": " + name + " " + std::to_string(seen) + (want.at_least ? ", at least " : ", expected ") +
-               std::to_string(expected));
+      const char* bound = want.at_least ? ", at least " : ", expected ";
+      env.fail(std::string(when) + ": " + name + " " + std::to_string(seen) + bound + std::to_string(expected));
     }
   };
   check("CNT_CORR step", corrected, want.corrected);
@@ -686,8 +686,9 @@ bool putm_across_recovery(uint64_t seed) {
   std::vector<Addr> blocks = make_region(env, owner, set, 0x3b, 2);
   Addr block = blocks[1];
 
-  // Evict with the PutAck late, then let another core write the block
-  env.knobs.extra_from_home[owner] = kLatePutAck;
+  // Evict with the PutAck late and the snoops on time, then let another core write the block. A recovery BackInv
+  // that overtook the PutAck would find the stale copy still dirty in the writeback buffer.
+  env.knobs.extra_response_out[owner] = kLatePutAck;
   env.caches[owner]->evict(block, 2);
   env.run_until([&] { return env.model.record(block).state == DirState::I; }, 200, "the PutM's decision");
   env.caches[writer]->store(block, 2);
@@ -703,7 +704,7 @@ bool putm_across_recovery(uint64_t seed) {
   };
   env.inject(set, way, EccFault::Body);
   lookup_elsewhere(env, 20, set, 0x4c);
-  env.knobs.extra_from_home[owner] = 0;
+  env.knobs.extra_response_out[owner] = 0;
   std::printf("  the owner's writeback buffer still held the block at the recovery's lookup: %d\n", buffered);
   if (!buffered) env.fail("the case was not reached: the PutAck had arrived before the recovery's lookup");
 
@@ -832,7 +833,9 @@ class EccRandom {
                 watch_.recover_traces, complete, watch_.uncontained_traces);
     if (watch_.recover_traces != seen[2]) env_.fail("lookups that started a recovery differ from the lost bodies seen");
     if (complete != seen[2]) env_.fail("recoveries answered by every core differ from the lost bodies seen");
-    if (watch_.uncontained_traces != seen[3]) env_.fail("lookups that reported a lost key differ from the lost keys seen");
+    if (watch_.uncontained_traces != seen[3]) {
+      env_.fail("lookups that reported a lost key differ from the lost keys seen");
+    }
     for (int kind = 0; kind < 4; ++kind) {
       if (!seen[kind]) env_.fail("cover point not reached: a lookup that sees fault kind " + std::to_string(kind));
     }
@@ -881,7 +884,9 @@ std::vector<RaceTest> ecc_tests() {
        [](uint64_t seed) {
          bool ok = true;
          for (bool region : {false, true}) {
-           for (ArrayWord word : {ArrayWord::KeyA, ArrayWord::KeyB, ArrayWord::Body}) ok &= single_bit(seed, region, word);
+           for (ArrayWord word : {ArrayWord::KeyA, ArrayWord::KeyB, ArrayWord::Body}) {
+             ok &= single_bit(seed, region, word);
+           }
          }
          return ok;
        }},

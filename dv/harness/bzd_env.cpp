@@ -172,8 +172,8 @@ int Mesh::latency(Channel channel, int src, int dst) {
   switch (channel) {
     case Channel::Request:
     case Channel::ResponseIn: cycles += knobs.extra_to_home[src]; break;
-    case Channel::Snoop:
-    case Channel::ResponseOut: cycles += knobs.extra_from_home[dst]; break;
+    case Channel::Snoop: cycles += knobs.extra_from_home[dst]; break;
+    case Channel::ResponseOut: cycles += knobs.extra_from_home[dst] + knobs.extra_response_out[dst]; break;
     case Channel::Data:
       cycles += src == home ? knobs.extra_from_home[dst] : knobs.extra_core_to_core[src];
       break;
@@ -1179,7 +1179,8 @@ bool Env::inject(int set, int way, EccFault fault, ArrayWord word) {
     return false;
   }
   if (!before.clean()) {
-    fail("set " + std::to_string(set) + " way " + std::to_string(way) + " already reads with an error: " + before.str());
+    fail("set " + std::to_string(set) + " way " + std::to_string(way) + " already reads with an error: " +
+         before.str());
     return false;
   }
   std::vector<int> bits;
@@ -1201,12 +1202,13 @@ bool Env::inject(int set, int way, EccFault fault, ArrayWord word) {
   WayContents after = peek_way(set, way);
   bool as_intended = false;
   switch (fault) {
-    case EccFault::Single: as_intended = !after.clean() && !after.key_lost && after.body != EccResult::Uncorrectable &&
-                                         after.key_a != EccResult::Uncorrectable &&
-                                         after.key_b != EccResult::Uncorrectable;
+    case EccFault::Single:
+      as_intended = !after.clean() && after.key_a != EccResult::Uncorrectable &&
+                    after.key_b != EccResult::Uncorrectable && after.body != EccResult::Uncorrectable;
       break;
     case EccFault::KeyCopy:
-      as_intended = !after.key_lost && (after.key_a == EccResult::Uncorrectable) != (after.key_b == EccResult::Uncorrectable);
+      as_intended = !after.key_lost &&
+                    (after.key_a == EccResult::Uncorrectable) != (after.key_b == EccResult::Uncorrectable);
       break;
     case EccFault::Body: as_intended = after.body == EccResult::Uncorrectable && !after.key_lost; break;
     case EccFault::Key: as_intended = after.key_lost; break;

@@ -41,6 +41,9 @@ struct Knobs {
   std::vector<int> extra_from_home = std::vector<int>(kCores, 0);
   std::vector<int> extra_core_to_core = std::vector<int>(kCores, 0);
 
+  // Extra latency of response out alone (PutAck, GrantM, Error), so a PutAck can trail the snoops to its core
+  std::vector<int> extra_response_out = std::vector<int>(kCores, 0);
+
   // Credits returned by the mesh, a few of them late
   int credit_delay = 1;
   double credit_late_rate = 0.0;
