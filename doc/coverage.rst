@@ -1,0 +1,199 @@
+Coverage
+========
+
+Line and branch coverage is measured with Verilator on the shipped design,
+which is every file of ``rtl/bzd.f``. The macro models in ``rtl/sim`` and the
+bound checkers are compiled into the same runs but are not counted. The
+requirement is 90% of the lines and 90% of the branches, every exclusion with
+a reason, and the cover points of the test plan.
+
+``make coverage`` builds the top-level harness once more with
+``--coverage-line`` and builds each listed unit testbench with it too. It
+runs a fixed list of tests and seeds, merges the counts with
+``verilator_coverage`` and prints the figures per unit and in total, the
+uncovered lines and branches of each file, and the cover points that the logs
+of those runs report.
+
+Running it
+----------
+
+You run it from the repository root, and it is part of ``make ci``.
+
+==========================================  ===================================================
+Command                                     What it does
+==========================================  ===================================================
+``make coverage``                           builds, runs the list, merges and reports
+``make coverage COVERAGE_RUNS="..."``       the same over your own list of ``test:seed`` words
+``make coverage BUILD=DIR``                 puts everything under ``DIR/coverage``
+==========================================  ===================================================
+
+The list is the variable ``COVERAGE_RUNS`` in ``dv/coverage/coverage.mk``.
+You add a test by adding ``NAME:SEED`` to it. A top-level test (``top_random``
+or one of the groups that share its harness) runs on the coverage harness with
+the plusargs of its own ``tests.mk`` entry. A unit testbench is built with
+coverage from its own sources. A C++ harness other than the top level is
+refused, because it has no coverage writer.
+
+Each run leaves its log and results in ``build/coverage/runs/NAME/``, and its
+counts in ``data<SEED>/``. The merged counts are in
+``build/coverage/merged.dat``. For a listing of every source line with its
+count, run ``verilator_coverage --annotate DIR --annotate-all
+build/coverage/merged.dat``.
+
+The target fails when any of the following holds:
+
+* a listed run fails or has no result,
+* a passing run left no counts, or an empty data file,
+* the merge fails or its output cannot be parsed,
+* an exclusion no longer matches the line it names,
+* line or branch coverage of the whole design is below 90%,
+* a cover point that the test plan requires is not reported by any run, or
+  stays at zero over all of them.
+
+The 90% applies to the whole design. The figures of each unit are printed to
+show where tests are missing, and are not judged on their own.
+
+How it is counted
+-----------------
+
+Verilator counts only the code that a build elaborates, so a generate branch
+that no instance selects has no points and does not appear in the figures.
+Its line points cover the statements of ``always`` blocks and functions, and
+every arm of ``?:`` gives a point as well. Continuous assignments without
+``?:`` and declarations have no points.
+
+A line is counted once, however many instances of its module exist, and it
+is covered when any point on it was reached in any instance. A branch is one
+arm of an ``if`` (including the implicit ``else`` of an ``if`` without one),
+one item of a ``case``, or one side of a ``?:``. Branches of different
+instances are matched by file, line, kind and position on the line, so the
+parameter variants of a module share their branches.
+
+The top-level harness creates a new simulation context for every test
+environment, and a context loses its counts when it is destroyed. The
+coverage build therefore binds ``bzd_cov_writer`` into ``bzd_top``. Its final
+block calls a C++ function that writes the counts of its own context to a
+file named after the process and a sequence number. The writer fails the run
+when ``BZD_COVERAGE_DIR`` is not set, so that no counts are lost silently.
+
+Results
+-------
+
+The default list runs ``top_random`` on seeds 1 and 2, ``top_quiet``,
+``top_directed``, ``top_errors``, ``top_registers``, ``top_modes``,
+``top_reset``, ``top_races``, ``top_races16``, ``top_storm``, ``top_folds``
+and ``top_early_invack`` on seed 1, and the tracker testbench
+(``tracker_unit``) on seed 1. A longer list that added ``top_compress``,
+``top_murphi``, ``top_murphi_reset_mode`` and the four mode suites gave
+exactly the same figures, so those runs were left out to save time. The
+figures below were measured with the default list, after the exclusions.
+
+========  ================  ======  ================  ========
+Unit      Lines             Line %  Branches          Branch %
+========  ================  ======  ================  ========
+lib       41 of 41          100.0   22 of 22          100.0
+dirarray  219 of 220        99.5    69 of 71          97.2
+lookup    492 of 492        100.0   185 of 185        100.0
+tracker   280 of 280        100.0   131 of 131        100.0
+ingress   159 of 159        100.0   73 of 75          97.3
+protocol  207 of 209        99.0    116 of 117        99.1
+evict     188 of 188        100.0   51 of 52          98.1
+csr       163 of 165        98.8    86 of 90          95.6
+total     1,749 of 1,754    99.7    733 of 743        98.7
+========  ================  ======  ================  ========
+
+The packages, the interfaces, ``bzd_tracker`` and ``bzd_top`` hold only
+declarations and wiring, so they have no points.
+
+The cover points of the test plan, summed over the logs of the same runs,
+are below. The first five come from the three random runs, and the race cover
+points also from the two storm loads of ``top_storm``. The directed cases
+reported 31 cover points of their own and reached all of them.
+
+================================================  =====  ====================
+Cover point                                       Count  Required
+================================================  =====  ====================
+demotion                                          918    yes
+fold                                              32     yes
+region eviction                                   4,725  yes
+CompAck first                                     179    yes
+stale Put                                         354    yes
+second sharer while its region is the victim      1,357  yes
+PutM crossing a BackInv                           117    yes
+PutM or PutE crossing a forward                   164    yes
+merge target locked                               26     yes
+fold 1 to 4 cycles before a lookup of the block   4      no
+fold of a block left in EM by Invs                32     yes
+demotion with the owner's Put in flight           128    yes
+Upgrade crossing an Inv                           81     yes
+two cores alternating stores in one region        674    yes
+every way of a set locked                         8,939  yes
+full 16-block region victim                       0      no, ``top_races16``
+                                                         checks it directly
+================================================  =====  ====================
+
+Exclusions
+----------
+
+Exclusions are kept in ``dv/coverage/exclusions.tsv``, one a line, with the
+file, the line range, the kind (``line``, ``branch`` or ``all``), the text of
+the first line as it reads now, and the reason. An exclusion whose first line
+no longer holds that text fails the target, so that it is reviewed when the
+code moves.
+
+=============================  ==============================================================
+Line                           Reason
+=============================  ==============================================================
+``bzd_csr_mode.sv``,           The default arm of the sequence state. Encodings 6 and 7 are
+``default`` of ``next_state``  unused, and the state is reset synchronously and loaded only
+                               with named states.
+``bzd_csr_errlog.sv``,         The default arm of the interrupt class of a logged type. No
+``default`` of ``class_of``    unit logs type 0, 14 or 15, and only valid records are
+                               classed.
+``bzd_evict.sv``,              The free-way arm of the victim choice. The lookup asks for a
+``else if (has_free)``         victim only when no way is invalid, so ``has_free`` is never
+                               set with ``ch_need``.
+=============================  ==============================================================
+
+What is not covered
+-------------------
+
+=====================================  ==============================================================
+Code                                   Why it is not reached
+=====================================  ==============================================================
+``bzd_dirarray.sv`` lines 220, 253     Corrected ECC errors. The top level has no error injection,
+and ``bzd_csr_errlog.sv`` lines 56-57  so no correction, scrub or uncorrectable error is logged.
+``bzd_csr_errlog.sv`` line 117         Saturation of ERR_COUNT, which takes 2^32 logged events.
+``bzd_proto_decide.sv`` lines 92-98    GetM on a block entry in S whose only sharer is the
+                                       requester. The cache models send Upgrade from S, so this
+                                       needs a phantom sharer that later stores.
+``bzd_csr.sv`` line 226 and            A PACE of 0 or 1. The tests use the reset value and larger
+``bzd_evict_pacer.sv`` line 56         intervals.
+``bzd_ingress_bufs.sv`` line 85        A FwdData or WbData that the trackers reject, whose block
+                                       buffer is then freed at once. The hostile messages of the
+                                       tests are acknowledgements without data.
+``bzd_ingress_framer.sv`` line 153     A malformed message whose tail marker comes before its last
+                                       flit. The tests send no such message.
+=====================================  ==============================================================
+
+The lookup testbench (``lookup_unit``) is not in the list. Added to it, it
+reached one more branch (the scrub start of ``bzd_dirarray.sv`` line 220,
+after a corrected error) at a cost of about six minutes of CPU time.
+
+Cost
+----
+
+The default list takes about 10 minutes of CPU time in all, most of it in the
+harness build. With ``make -j3`` on an 8-core machine where other builds kept
+the load average near 17, the target took 7.2 minutes of wall-clock time: 6
+minutes for the harness build with the tracker testbench built beside it,
+then about a minute for the runs, of which ``top_races``, ``top_modes`` and
+``top_directed`` are the longest at about half a minute each. The merge and
+the report take about 10 seconds.
+
+Under a parallel make, Verilator builds through the job slots of the calling
+make, so in CI, where ``make ci`` runs with one job per core and the target
+follows ``make test``, the harness build can use every core. Without ``-j``
+it takes ``COVERAGE_BUILD_JOBS`` jobs, which is ``JOBS`` unless you set it.
+The build is the critical path, so the target adds roughly its time to
+``make ci``. It has not been timed on an idle machine.
