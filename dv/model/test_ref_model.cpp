@@ -1120,11 +1120,12 @@ bool failed_with(const Bench& bench, const std::string& text) {
   return false;
 }
 
-// Send the 128 BackInvs of a recovery, one cycle apart, and return them
-std::vector<Message> send_recovery(Bench& bench, int tracker) {
+// Send the 128 BackInvs of a recovery after its hold, one cycle apart, and return them
+std::vector<Message> send_recovery(Bench& bench, int tracker, Addr only = ~Addr{0}) {
   std::vector<Message> sent;
+  bench.cycle += kRecoveryHold;
   for (const auto& exp : bench.model.expectations(Port::Snoop)) {
-    if (exp.msg.opcode != OP_BACKINV) continue;
+    if (exp.msg.opcode != OP_BACKINV || (only != ~Addr{0} && exp.msg.addr != only)) continue;
     Message msg = exp.msg;
     msg.tracker = tracker;
     msg.gen = bench.gens[tracker];
@@ -1165,11 +1166,13 @@ void ecc_scrub_counts() {
   }
   check(bench.model.counter(CNT_UNCORR) == 0, "no uncorrectable count for single errors");
   const ErrorLog& log = bench.model.error_log();
-  check(log.valid && log.type == LOG_CORRECTED && log.source == 0xFF && log.addr == 0 && log.overflow && log.logged == 3,
+  check(log.valid && log.type == LOG_CORRECTED && log.source == 0xFF && log.addr == 0 && log.overflow &&
+            log.logged == 3,
         "three corrected records, the first kept with type 10, source 0xFF and address 0");
   check(((bench.model.irq_status() >> IRQ_CORRECTED) & 1) && !((bench.model.irq_status() >> IRQ_UNCORRECTABLE) & 1),
         "corrected class set in IRQ_STATUS, uncorrectable class clear");
-  check(bench.model.record(a).str() == "R{1}" && bench.model.record(c).str() == "R{3}", "a corrected entry keeps its state");
+  check(bench.model.record(a).str() == "R{1}" && bench.model.record(c).str() == "R{3}",
+        "a corrected entry keeps its state");
   complete(bench, served);
   finish("single errors, lookups four cycles apart", bench);
 }
@@ -1196,8 +1199,9 @@ void ecc_close_lookups() {
     bench.model.decide(at + static_cast<uint64_t>(step), bench.decision(msg, HIT_NONE));
   }
   bench.cycle = at + 5;
-  check(bench.model.counter(CNT_CORR) == 3, "lookups issued one and two cycles after the write-back count the way again, "
-                                              "CNT_CORR " + std::to_string(bench.model.counter(CNT_CORR)) + ", expected 3");
+  check(bench.model.counter(CNT_CORR) == 3,
+        "lookups issued one and two cycles after the write-back count the way again, CNT_CORR " +
+            std::to_string(bench.model.counter(CNT_CORR)) + ", expected 3");
   complete(bench, served);
   finish("single error, lookups one cycle apart", bench);
 }
@@ -1275,7 +1279,8 @@ void recovery_full_region() {
   check((bench.model.irq_status() >> IRQ_UNCORRECTABLE) & 1, "uncorrectable class set in IRQ_STATUS");
   check(bench.model.pending_requests() == 1, "the request waits");
   check(bench.model.record(base + 7).state == DirState::I, "the region entry is gone");
-  check(bench.model.block_locked(base + 15) && !bench.model.block_locked(y), "the whole region is locked, nothing else");
+  check(bench.model.block_locked(base + 15) && !bench.model.block_locked(y),
+        "the whole region is locked, nothing else");
   check(bench.model.awaits(base + 3, 77), "every core is awaited for every block of the region");
 
   // A request for a locked block parks, one for another region is served
@@ -1303,6 +1308,9 @@ void recovery_full_region() {
     first.gen = bench.gens[tracker];
     return first;
   }());
+  check(bench.failures.size() == 1 && failed_with(bench, "cycles after the recovery's decision"),
+        "a recovery BackInv sooner than 512 cycles after the decision is caught");
+  bench.failures.clear();
   uint32_t rejected = bench.model.counter(CNT_REJECT);
   bench.model.response(bench.cycle++, early);
   check(bench.model.counter(CNT_REJECT) == rejected + 1, "WbData before its core's BackInv rejected");
@@ -1377,8 +1385,10 @@ void recovery_behind_grant() {
   Message first = snoops[5].msg;
   first.tracker = tracker;
   first.gen = bench.gens[tracker];
+  bench.cycle += kRecoveryHold;
   bench.model.snoop_out(bench.cycle++, first);
-  check(failed_with(bench, "before the older transaction"), "a recovery BackInv ahead of an older grant is caught");
+  check(bench.failures.size() == 1 && failed_with(bench, "before the older transaction"),
+        "a recovery BackInv ahead of an older grant is caught");
   size_t failures = bench.failures.size();
   bench.ack(OP_COMPACK, 1, p2);
   bench.cycle++;
@@ -1663,7 +1673,8 @@ void recovery_in_flush_walk() {
   check(bench.failures.size() == 1 && failed_with(bench, "does not hold"), "a step naming no entry is still caught");
   bench.failures.clear();
 
-  // Every snoop answered, then the Flush
+  // Every snoop answered after the recovery's hold, then the Flush
+  bench.cycle += kRecoveryHold;
   std::map<uint64_t, int> trackers;
   int recovery_tracker = -1;
   int eviction_tracker = -1;
@@ -1685,6 +1696,103 @@ void recovery_in_flush_walk() {
   bench.model.flush_done(bench.cycle++);
   check(bench.model.commit(bench.cycle++), "the mode commits");
   finish("recovery in the flush walk", bench);
+}
+
+// A region whose block is being recovered locks the owner's region entry, so a foldable victim is evicted
+void fold_target_under_recovery() {
+  Bench bench;
+  int set = 52;
+  Addr base = bench.addr(set, 0x200, 0);
+  Addr blk = bench.addr(set, 0x200, 2);
+  Addr shared = bench.addr(set, 0x200, 3);
+  own(bench, 1, base, 1);
+  share(bench, 2, blk, 1);
+  share(bench, 3, blk, 1);
+  bench.serve(OP_GETM, 1, blk, 2, HIT_BLOCK);
+  share(bench, 2, shared, 2);
+  share(bench, 3, shared, 2);
+  check(state(bench, blk) == "EM{1}" && state(bench, shared) == "S{2,3}", "setup: EM{1} and S{2,3} in core 1's region");
+  for (int way = bench.model.set_occupancy(set); way < kWays; ++way) {
+    own(bench, 20 + way, bench.addr(set, 0x400 + static_cast<uint32_t>(way), 0), 1);
+  }
+  check(bench.model.set_occupancy(set) == kWays, "set full");
+  bench.model.inject(bench.cycle, set, 5, shared, false, -1, EccFault::Body);
+  bench.cycle += 2;
+
+  // Recover the shared block, then fill the freed way
+  Addr first = bench.addr(set, 0x500, 0);
+  Message gets = bench.request(OP_GETS, 50, first, 1);
+  decide_at(bench, gets, recovery(bench, gets, false, shared, block_bit(shared)), bench.cycle + 6);
+  redecide(bench, bench.decision(gets, HIT_NONE), bench.cycle + 1);
+
+  // The next miss evicts the foldable block entry while the region is locked
+  Addr second = bench.addr(set, 0x501, 0);
+  Message getm = bench.request(OP_GETM, 51, second, 1);
+  Decision d = bench.decision(getm, HIT_NONE);
+  d.evict = true;
+  d.victim_addr = blk;
+  d.victim_owner = 1;
+  decide_at(bench, getm, d, bench.cycle + 1);
+  check(bench.failures.empty(), "evicting instead of folding into a region entry under recovery is accepted");
+  auto llc = send_llc(bench);
+  check(llc.size() == 2, "both misses served");
+  int tracker = 33;
+  auto sent = send_recovery(bench, tracker, shared);
+  check(sent.size() == 128, "128 recovery BackInvs");
+  for (const auto& msg : sent) {
+    bench.ack_raw(OP_INVACK, msg.dst, tracker, bench.gens[tracker], shared, block_bit(shared));
+  }
+  bench.answer(bench.send_all());
+  bench.ack(OP_COMPACK, 50, first);
+  bench.ack(OP_COMPACK, 51, second);
+  finish("fold target under recovery", bench);
+}
+
+// After a recovery takes core 1's region entry, core 1's block entry of that region stays, and its own Get is stale
+void owner_get_after_recovery() {
+  Bench bench;
+  int set = 53;
+  Addr blk = foldable_set(bench, set);
+  Addr base = region_base(blk, 3);
+  bench.model.inject(bench.cycle, set, 0, base, true, 1, EccFault::Body);
+  bench.cycle += 2;
+  Message fresh = bench.request(OP_PUTS, 70, bench.addr(set, 0x600, 0), 1);
+  decide_at(bench, fresh, recovery(bench, fresh, true, base, region_group_mask(base, 3)), bench.cycle + 6);
+
+  // Core 1 asks for its block while the recovery holds it, and waits
+  Message gets = bench.request(OP_GETS, 1, blk, 3);
+  Decision parked = bench.decision(gets, HIT_BLOCK);
+  parked.parked = true;
+  decide_at(bench, gets, parked, bench.cycle + 1);
+  Decision put = bench.decision(fresh, HIT_NONE);
+  put.stale = true;
+  redecide(bench, put, bench.cycle + 1);
+  check(bench.failures.empty(), "the Put of the recovery lookup is decided later as stale");
+
+  int tracker = 44;
+  auto sent = send_recovery(bench, tracker);
+  for (const auto& msg : sent) {
+    bench.ack_raw(OP_INVACK, msg.dst, tracker, bench.gens[tracker], base, region_group_mask(base, 3));
+  }
+  check(bench.model.active_transactions() == 0 && state(bench, blk) == "EM{1}",
+        "the block entry EM{1} of the recovered region stays, got " + state(bench, blk));
+
+  // The waiting GetS and a later GetM from core 1 find core 1 recorded as owner
+  uint32_t stale = bench.model.counter(CNT_STALE);
+  Decision decided = bench.decision(gets, HIT_BLOCK);
+  decided.stale = true;
+  redecide(bench, decided, bench.cycle + 1);
+  auto first = send_llc(bench);
+  check(has_llc(first, LLC_READSEND, blk, 1, GRANT_E), "GetS from the recorded owner gets ReadSend E");
+  bench.ack(OP_COMPACK, 1, blk);
+  bench.issue(OP_GETM, 1, blk, 4, HIT_BLOCK, true);
+  auto second = send_llc(bench);
+  check(has_llc(second, LLC_READSEND, blk, 1, GRANT_M), "GetM from the recorded owner gets ReadSend M");
+  bench.ack(OP_COMPACK, 1, blk);
+  check(bench.model.counter(CNT_STALE) == stale + 2 && bench.model.error_log().valid, "both counted stale");
+  check(state(bench, blk) == "EM{1}", "the record is unchanged");
+  bench.send_all();
+  finish("owner Get after a recovery", bench);
 }
 
 int main() {
@@ -1723,6 +1831,8 @@ int main() {
   uncorrectable_negative();
   request_answers_after_snoop();
   recovery_in_flush_walk();
+  fold_target_under_recovery();
+  owner_get_after_recovery();
   std::printf("%d checks, %d failed\n", g_checks, g_errors);
   std::printf("TEST %s\n", g_errors ? "FAILED" : "PASSED");
   return g_errors ? 1 : 0;
