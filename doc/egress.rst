@@ -32,11 +32,11 @@ one flit per target, lowest core first, one flit per cycle while it holds a
 credit. Response, follow-up and Error descriptors must name exactly one target,
 and a paced BackInv names its owner alone.
 
-Every Inv and BackInv flit that leaves on snoop out is reported to the
-trackers on ``sent`` in the next cycle, with the tracker id, generation, target
-core and mask of its header. An eviction or recovery tracker accepts an answer
-only after the report of the snoop that it answers, as the tracker document
-describes.
+Every flit that leaves on snoop out (Inv, BackInv, FwdGetS or FwdGetM, each
+one flit long) is reported to the trackers on ``sent`` in the next cycle, with
+the tracker id, generation, target core and mask of its header. A tracker
+accepts an answer only after the report of the snoop that it answers, as the
+tracker document describes.
 
 The lookup's issue hold reads ``egr.snp_free``, ``egr.rsp_free`` and
 ``egr.llc_free``. Each is the queue depth less the descriptors held at the

@@ -90,7 +90,7 @@ The dirarray area includes the macros, which take 176,671 um2 of the total.
 Most of the dirarray flip-flops hold the 40 lane entries of the write buffer
 and the codewords and syndromes that S2 registers for S3. The tracker gained
 8,192 flip-flops for the per-core record of snoops that have left, which
-screens the answers of block victims and recoveries.
+screens the answers of every tracker.
 
 =================================== ============ =====================
 Figure                              Value        Make target

@@ -6,8 +6,8 @@ TOP_HARNESS_CPP := dv/model/bzd_ref_model.cpp dv/harness/bzd_env.cpp dv/harness/
   dv/harness/bzd_reg_cases.cpp dv/harness/bzd_ecc.cpp
 TOP_HARNESS_SOURCES := -f rtl/bzd_sim.f -f rtl/bzd.f -f rtl/bzd_chk.f dv/harness/bzd_trace_mon.sv
 
-# Compile the generated design without optimization. It builds in about three minutes on two jobs, and the
-# runs are short enough that the slower model does not matter.
+# Compile the generated design at -O1 (the -CFLAGS value wins over OPT_FAST and OPT_SLOW). It builds in about
+# three minutes on two jobs, and the runs are short enough that the lighter optimization does not matter.
 TOP_HARNESS_FLAGS := $(addprefix -CFLAGS ,-std=c++17 -O1 -I$(abspath dv/model) -I$(abspath dv/harness) \
   -I$(abspath sw/include)) -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 
