@@ -14,6 +14,7 @@ rtl/if/bzd_egress_if.sv
 rtl/if/bzd_event_if.sv
 rtl/if/bzd_follow_if.sv
 rtl/if/bzd_msg_if.sv
+rtl/if/bzd_recover_if.sv
 rtl/if/bzd_req_if.sv
 rtl/if/bzd_search_if.sv
 rtl/if/bzd_sent_if.sv
@@ -47,6 +48,7 @@ rtl/lookup/bzd_lookup_s3.sv
 rtl/tracker/bzd_retry_queue.sv
 rtl/tracker/bzd_tracker.sv
 rtl/tracker/bzd_tracker_follow.sv
+rtl/tracker/bzd_tracker_hold.sv
 rtl/tracker/bzd_tracker_pool.sv
 rtl/tracker/bzd_tracker_screen.sv
 rtl/tracker/bzd_tracker_search.sv

@@ -9,6 +9,7 @@ module bzd_evict
 
     bzd_ctl_if.evict ctl,
     bzd_victim_if.evict vic,
+    bzd_recover_if.evict rcv,
     bzd_msg_if.source pace,
     bzd_event_if.source ev
 );
@@ -50,6 +51,8 @@ module bzd_evict
   logic [GROUP_BLOCKS-1:0] presence;
   logic [GROUP_BLOCKS-1:0] region_blocks;
   logic [GROUP_BLOCKS-1:0] block_bit;
+  logic [GROUP_BLOCKS-1:0] recover_mask;
+  logic [GROUP_BLOCKS-1:0] capture_blocks;
 
   // Index of the single set bit of a sharer vector
   function automatic logic [CORE_W-1:0] core_index(input logic [NUM_CORES-1:0] vec);
@@ -199,6 +202,7 @@ module bzd_evict
   assign presence = bzd_presence(victim.body) & region_size_mask;
   assign region_blocks = presence << first_block[3:0];
   assign block_bit = GROUP_BLOCKS'(1) << block_addr[3:0];
+  assign recover_mask = victim_region ? (region_size_mask << first_block[3:0]) : block_bit;
 
   // Tracker of the eviction
   always_comb begin
@@ -206,7 +210,13 @@ module bzd_evict
     vic.bl_alloc.set = vic.bl_set;
     vic.bl_alloc.rlog = ctl.rlog;
     vic.bl_alloc.follow = FOLLOW_NONE;
-    if (victim_region) begin
+    if (vic.bl_recover) begin
+      vic.bl_alloc.kind = TRK_RECOVER;
+      vic.bl_alloc.addr = victim_region ? first_block : block_addr;
+      vic.bl_alloc.region_lock = victim_region;
+      vic.bl_alloc.pending_cores = '1;
+      vic.bl_alloc.count = PENDING_W'(NUM_CORES);
+    end else if (victim_region) begin
       vic.bl_alloc.kind = TRK_EVICT_REGION;
       vic.bl_alloc.addr = first_block;
       vic.bl_alloc.region_lock = 1'b1;
@@ -242,17 +252,21 @@ module bzd_evict
   assign vic.bl_snp_valid = victim_block && !vic.bl_recover;
   assign vic.bl_addr = victim_region ? first_block : block_addr;
 
-  // Region victims leave through the pacer
+  // Region victims and recoveries leave through the pacer
+  assign capture_blocks = vic.bl_recover ? recover_mask : region_blocks;
+
   bzd_evict_pacer u_pacer (
       .clk(clk),
       .rst_n(rst_n),
       .interval(ctl.pace),
-      .capture_valid(vic.bl_commit && victim_region),
+      .capture_valid(vic.bl_commit && (victim_region || vic.bl_recover)),
+      .capture_recover(vic.bl_recover),
       .capture_tid(vic.bl_tid),
       .capture_gen(vic.bl_gen),
       .capture_owner(region_owner),
-      .capture_addr(first_block),
-      .capture_blocks(region_blocks),
+      .capture_addr(vic.bl_addr),
+      .capture_blocks(capture_blocks),
+      .hold(rcv.hold),
       .pace(pace)
   );
 

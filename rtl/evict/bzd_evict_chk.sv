@@ -33,13 +33,19 @@ module bzd_evict_chk
     // The victim's format selects the checks, and of the tracker and snoop records only the
     // fields that the eviction sets are checked.
     input bzd_entry_t bl_victim,
+    input logic [SET_W-1:0] bl_set,
     input logic [TRK_W-1:0] bl_tid,
     input logic [GEN_W-1:0] bl_gen,
     input logic bl_commit,
+    input logic bl_recover,
+    input logic [BADDR_W-1:0] bl_addr,
     input bzd_trk_alloc_t bl_alloc,
     input logic bl_snp_valid,
     input bzd_msg_t bl_snp,
     // verilator lint_on UNUSEDSIGNAL
+
+    // Recovery hold
+    input logic [NUM_TRACKERS-1:0] hold,
 
     // Paced BackInvs
     input logic pace_valid,
@@ -56,6 +62,10 @@ module bzd_evict_chk
   logic [NUM_WAYS-1:0] candidate_ok;
   logic region_commit;
   logic block_commit;
+  logic recover_commit;
+  logic recover_alloc_ok;
+  logic [GROUP_BLOCKS-1:0] recover_mask;
+  logic pace_recover;
   int pending_block_count;
   int pending_core_count;
   logic [NUM_CORES-1:0] requester_bit;
@@ -78,6 +88,10 @@ module bzd_evict_chk
   logic [BADDR_W-1:0] captured_addr[NUM_TRACKERS];
   logic [SINCE_W-1:0] since[NUM_TRACKERS];
   logic [SINCE_W-1:0] required[NUM_TRACKERS];
+  logic [NUM_TRACKERS-1:0] recovering;
+  logic [NUM_TRACKERS-1:0] hold_last;
+  logic [NUM_CORES-1:0] cores_sent[NUM_TRACKERS];
+  logic [GROUP_BLOCKS-1:0] recover_masks[NUM_TRACKERS];
 
   function automatic logic [NUM_CORES-1:0] core_bit(input logic [CORE_W-1:0] core);
     return NUM_CORES'(1) << core;
@@ -155,9 +169,12 @@ module bzd_evict_chk
       ch_evict && ch_fold_ok[ch_way] && !ch_locked[fold_target] && !ch_touched[fold_target]
       |-> ch_fold);
 
-  // Eviction trackers
-  assign region_commit = bl_commit && bl_victim.key.valid && (bl_victim.key.fmt == FMT_REGION);
-  assign block_commit = bl_commit && bl_victim.key.valid && (bl_victim.key.fmt == FMT_BLOCK);
+  // Eviction and recovery trackers
+  assign region_commit = bl_commit && !bl_recover && bl_victim.key.valid &&
+      (bl_victim.key.fmt == FMT_REGION);
+  assign block_commit = bl_commit && !bl_recover && bl_victim.key.valid &&
+      (bl_victim.key.fmt == FMT_BLOCK);
+  assign recover_commit = bl_commit && bl_recover;
 
   assign pending_block_count = $countones(bl_alloc.pending_blocks);
   assign pending_core_count = $countones(bl_alloc.pending_cores);
@@ -171,6 +188,24 @@ module bzd_evict_chk
       (pending_core_count != 0) && (int'(bl_alloc.count) == pending_core_count) && bl_snp_valid &&
       (bl_snp.targets == bl_alloc.pending_cores) && (bl_snp.tracker == bl_tid) &&
       (bl_snp.gen == bl_gen) && bl_snp.dir_inv;
+
+  // A recovery locks the block, or the region from its first block under the applied size,
+  // and awaits one InvAck from every core
+  assign recover_mask = (bl_victim.key.fmt == FMT_REGION) ? bzd_region_mask(bl_addr, rlog) :
+      (GROUP_BLOCKS'(1) << bl_addr[3:0]);
+  assign recover_alloc_ok = bl_victim.key.valid && (bl_alloc.kind == TRK_RECOVER) &&
+      (bl_alloc.addr == bl_addr) && (bl_alloc.region_lock == (bl_victim.key.fmt == FMT_REGION)) &&
+      (bl_alloc.rlog == rlog) && (bl_alloc.set == bl_set) && (bl_alloc.way_mask == '0) &&
+      (bl_alloc.requester == '0) && (bl_alloc.follow == FOLLOW_NONE) && !bl_alloc.expect_compack &&
+      (bl_alloc.pending_cores == '1) && (bl_alloc.pending_blocks == '0) &&
+      (int'(bl_alloc.count) == NUM_CORES) && !bl_snp_valid &&
+      ((bl_victim.key.fmt == FMT_BLOCK) || ((bl_addr[3:0] & 4'((5'd1 << rlog) - 5'd1)) == '0));
+
+  a_recover_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) recover_commit |-> recover_alloc_ok);
+  a_recover_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bl_commit |-> !recovering[bl_tid] && (captured[bl_tid] & ~sent[bl_tid]) == '0);
 
   a_region_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) region_commit |-> region_alloc_ok);
@@ -193,14 +228,26 @@ module bzd_evict_chk
         required[t] <= '0;
       end
       pace_waited <= 1'b0;
+      recovering <= '0;
+      hold_last <= '0;
+      for (int t = 0; t < NUM_TRACKERS; t++) cores_sent[t] <= '0;
     end else begin
       for (int t = 0; t < NUM_TRACKERS; t++) begin
         if (since[t] != '1) since[t] <= since[t] + 1'b1;
       end
-      if (pace_transfer) begin
+      if (pace_transfer && pace_recover) begin
+        cores_sent[pace_tid] <= cores_sent[pace_tid] | pace_msg.targets;
+        if ((cores_sent[pace_tid] | pace_msg.targets) == '1) recovering[pace_tid] <= 1'b0;
+      end else if (pace_transfer) begin
         sent[pace_tid] <= sent[pace_tid] | pace_msg.mask;
         since[pace_tid] <= SINCE_W'(1);
         required[pace_tid] <= (interval == '0) ? SINCE_W'(1) : SINCE_W'(interval);
+      end
+      if (recover_commit) begin
+        recovering[bl_tid] <= 1'b1;
+        cores_sent[bl_tid] <= '0;
+        captured[bl_tid] <= '0;
+        sent[bl_tid] <= '0;
       end
       if (region_commit) begin
         captured[bl_tid] <= bl_alloc.pending_blocks;
@@ -209,24 +256,28 @@ module bzd_evict_chk
         required[bl_tid] <= '0;
       end
       pace_waited <= pace_valid && !pace_ready;
+      hold_last <= hold;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (region_commit) begin
+    if (region_commit || recover_commit) begin
       captured_gen[bl_tid]   <= bl_gen;
       captured_owner[bl_tid] <= bl_alloc.requester;
       captured_addr[bl_tid]  <= bl_alloc.addr;
     end
+    if (recover_commit) recover_masks[bl_tid] <= recover_mask;
     pace_msg_q <= pace_msg;
   end
 
   assign pace_kept = pace_valid && (pace_msg == pace_msg_q);
-  assign pace_mask_ok = $onehot(pace_msg.mask);
+  assign pace_recover = recovering[pace_tid];
+  assign pace_mask_ok = pace_recover ? (pace_msg.mask == recover_masks[pace_tid]) :
+      $onehot(pace_msg.mask);
   assign pace_owner_bit = core_bit(captured_owner[pace_tid]);
   assign pace_fields_ok = (pace_msg.opcode == OP_BACKINV) && pace_msg.dir_inv && pace_mask_ok &&
-      (pace_msg.gen == captured_gen[pace_tid]) && (pace_msg.targets == pace_owner_bit) &&
-      (pace_msg.addr == captured_addr[pace_tid]);
+      (pace_msg.gen == captured_gen[pace_tid]) && (pace_msg.addr == captured_addr[pace_tid]) &&
+      (pace_recover ? $onehot(pace_msg.targets) : (pace_msg.targets == pace_owner_bit));
 
   a_pace_hold :
   assert property (@(posedge clk) disable iff (!rst_n) pace_waited |-> pace_kept);
@@ -234,13 +285,21 @@ module bzd_evict_chk
   assert property (@(posedge clk) disable iff (!rst_n) pace_valid |-> pace_fields_ok);
   a_pace_in_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pace_transfer |-> (pace_msg.mask & ~captured[pace_tid]) == '0);
+      pace_transfer && !pace_recover |-> (pace_msg.mask & ~captured[pace_tid]) == '0);
   a_pace_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pace_transfer |-> (pace_msg.mask & sent[pace_tid]) == '0);
+      pace_transfer && !pace_recover |-> (pace_msg.mask & sent[pace_tid]) == '0);
   a_pace_interval :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pace_transfer |-> since[pace_tid] >= required[pace_tid]);
+      pace_transfer && !pace_recover |-> since[pace_tid] >= required[pace_tid]);
+
+  // A recovery sends to each core once, and only while its hold is clear
+  a_recover_core_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pace_transfer && pace_recover |-> (pace_msg.targets & cores_sent[pace_tid]) == '0);
+  a_recover_after_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pace_valid && pace_recover && !pace_waited |-> !hold_last[pace_tid]);
 
 endmodule
 
@@ -266,12 +325,16 @@ bind bzd_evict bzd_evict_chk u_bzd_evict_chk (
     .ch_fold(vic.ch_fold),
     .ch_fold_way_out(vic.ch_fold_way_out),
     .bl_victim(vic.bl_victim),
+    .bl_set(vic.bl_set),
     .bl_tid(vic.bl_tid),
     .bl_gen(vic.bl_gen),
     .bl_commit(vic.bl_commit),
+    .bl_recover(vic.bl_recover),
+    .bl_addr(vic.bl_addr),
     .bl_alloc(vic.bl_alloc),
     .bl_snp_valid(vic.bl_snp_valid),
     .bl_snp(vic.bl_snp),
+    .hold(rcv.hold),
     .pace_valid(pace.valid),
     .pace_ready(pace.ready),
     .pace_msg(pace.msg)

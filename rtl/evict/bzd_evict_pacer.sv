@@ -1,4 +1,4 @@
-// Region victim BackInv pacer
+// Region victim and recovery BackInv pacer
 
 module bzd_evict_pacer
   import bzd_pkg::*;
@@ -7,30 +7,36 @@ module bzd_evict_pacer
     input logic rst_n,
     input logic [PACE_W-1:0] interval,
 
-    // Region victim committed at S5
+    // Region victim or recovery committed at S5
     input logic capture_valid,
+    input logic capture_recover,
     input logic [TRK_W-1:0] capture_tid,
     input logic [GEN_W-1:0] capture_gen,
     input logic [CORE_W-1:0] capture_owner,
     input logic [BADDR_W-1:0] capture_addr,
     input logic [GROUP_BLOCKS-1:0] capture_blocks,
 
+    // Recoveries still behind older locks
+    input logic [NUM_TRACKERS-1:0] hold,
+
     bzd_msg_if.source pace
 );
 
-  // Victim table, one entry per tracker
+  // Victim table, one entry per tracker. A region victim keeps the blocks it has still to
+  // send. A recovery keeps its mask, which every core receives whole, and its next core.
   logic [GROUP_BLOCKS-1:0] blocks[NUM_TRACKERS];
+  logic [NUM_TRACKERS-1:0] recover;
   logic [NUM_TRACKERS-1:0] busy;
   logic [PACE_W-1:0] wait_cycles[NUM_TRACKERS];
   logic [GEN_W-1:0] entry_gen[NUM_TRACKERS];
-  logic [CORE_W-1:0] entry_owner[NUM_TRACKERS];
+  logic [CORE_W-1:0] entry_core[NUM_TRACKERS];
   logic [BADDR_W-1:0] entry_addr[NUM_TRACKERS];
 
   // BackInv on offer
   logic offer_valid;
   logic [TRK_W-1:0] offer_tid;
   logic [GEN_W-1:0] offer_gen;
-  logic [CORE_W-1:0] offer_owner;
+  logic [CORE_W-1:0] offer_core;
   logic [BADDR_W-1:0] offer_addr;
   logic [GROUP_BLOCKS-1:0] offer_mask;
 
@@ -41,11 +47,13 @@ module bzd_evict_pacer
   logic [NUM_TRACKERS-1:0] grant;
   logic load;
   logic [TRK_W-1:0] pick_tid;
+  logic pick_recover;
   logic [GEN_W-1:0] pick_gen;
-  logic [CORE_W-1:0] pick_owner;
+  logic [CORE_W-1:0] pick_core;
   logic [BADDR_W-1:0] pick_addr;
   logic [GROUP_BLOCKS-1:0] pick_blocks;
   logic [GROUP_BLOCKS-1:0] pick_bit;
+  logic last_core;
 
   assign transfer = offer_valid && pace.ready;
 
@@ -55,10 +63,12 @@ module bzd_evict_pacer
   assign back_to_back = (interval <= PACE_W'(1));
   assign reload = back_to_back ? '0 : interval - PACE_W'(2);
 
-  // Entries that may offer their next block
+  // Entries that may offer their next BackInv. A recovery is not paced and stays eligible
+  // while its previous BackInv is on offer, so it can send one per cycle.
   always_comb begin
     for (int t = 0; t < NUM_TRACKERS; t++) begin
-      eligible[t] = (blocks[t] != '0) && (wait_cycles[t] == '0) && (!busy[t] || back_to_back);
+      if (recover[t]) eligible[t] = !hold[t];
+      else eligible[t] = (blocks[t] != '0) && (wait_cycles[t] == '0) && (!busy[t] || back_to_back);
     end
   end
 
@@ -77,21 +87,24 @@ module bzd_evict_pacer
   // Select the granted entry
   always_comb begin
     pick_tid = '0;
+    pick_recover = 1'b0;
     pick_gen = '0;
-    pick_owner = '0;
+    pick_core = '0;
     pick_addr = '0;
     pick_blocks = '0;
     for (int t = 0; t < NUM_TRACKERS; t++) begin
       pick_tid = pick_tid | ({TRK_W{grant[t]}} & TRK_W'(t));
+      pick_recover = pick_recover | (grant[t] && recover[t]);
       pick_gen = pick_gen | ({GEN_W{grant[t]}} & entry_gen[t]);
-      pick_owner = pick_owner | ({CORE_W{grant[t]}} & entry_owner[t]);
+      pick_core = pick_core | ({CORE_W{grant[t]}} & entry_core[t]);
       pick_addr = pick_addr | ({BADDR_W{grant[t]}} & entry_addr[t]);
       pick_blocks = pick_blocks | ({GROUP_BLOCKS{grant[t]}} & blocks[t]);
     end
   end
 
-  // Send the lowest remaining block first
+  // Send the lowest remaining block of a region victim first
   assign pick_bit = pick_blocks & (~pick_blocks + 1'b1);
+  assign last_core = (pick_core == CORE_W'(NUM_CORES - 1));
 
   // Update the victim table
   always_ff @(posedge clk) begin
@@ -99,7 +112,9 @@ module bzd_evict_pacer
       for (int t = 0; t < NUM_TRACKERS; t++) begin
         blocks[t] <= '0;
         wait_cycles[t] <= '0;
+        entry_core[t] <= '0;
       end
+      recover <= '0;
       busy <= '0;
     end else begin
       for (int t = 0; t < NUM_TRACKERS; t++) begin
@@ -109,12 +124,20 @@ module bzd_evict_pacer
         busy[offer_tid] <= 1'b0;
         wait_cycles[offer_tid] <= reload;
       end
-      if (load) begin
+      if (load && pick_recover) begin
+        entry_core[pick_tid] <= pick_core + 1'b1;
+        if (last_core) begin
+          recover[pick_tid] <= 1'b0;
+          blocks[pick_tid]  <= '0;
+        end
+      end else if (load) begin
         busy[pick_tid]   <= 1'b1;
         blocks[pick_tid] <= pick_blocks & ~pick_bit;
       end
       if (capture_valid) begin
         blocks[capture_tid] <= capture_blocks;
+        recover[capture_tid] <= capture_recover;
+        entry_core[capture_tid] <= capture_recover ? '0 : capture_owner;
         wait_cycles[capture_tid] <= '0;
         busy[capture_tid] <= 1'b0;
       end
@@ -123,9 +146,8 @@ module bzd_evict_pacer
 
   always_ff @(posedge clk) begin
     if (capture_valid) begin
-      entry_gen[capture_tid]   <= capture_gen;
-      entry_owner[capture_tid] <= capture_owner;
-      entry_addr[capture_tid]  <= capture_addr;
+      entry_gen[capture_tid]  <= capture_gen;
+      entry_addr[capture_tid] <= capture_addr;
     end
   end
 
@@ -142,11 +164,11 @@ module bzd_evict_pacer
 
   always_ff @(posedge clk) begin
     if (load) begin
-      offer_tid   <= pick_tid;
-      offer_gen   <= pick_gen;
-      offer_owner <= pick_owner;
-      offer_addr  <= pick_addr;
-      offer_mask  <= pick_bit;
+      offer_tid  <= pick_tid;
+      offer_gen  <= pick_gen;
+      offer_core <= pick_core;
+      offer_addr <= pick_addr;
+      offer_mask <= pick_recover ? pick_blocks : pick_bit;
     end
   end
 
@@ -155,7 +177,7 @@ module bzd_evict_pacer
   always_comb begin
     pace.msg = '0;
     pace.msg.opcode = OP_BACKINV;
-    pace.msg.targets = NUM_CORES'(1) << offer_owner;
+    pace.msg.targets = NUM_CORES'(1) << offer_core;
     pace.msg.tracker = offer_tid;
     pace.msg.gen = offer_gen;
     pace.msg.addr = offer_addr;

@@ -82,6 +82,7 @@ module bzd_top
   bzd_follow_if fol ();
   bzd_ack_if ack_bus ();
   bzd_sent_if sent ();
+  bzd_recover_if rcv ();
   bzd_buf_if buf_if ();
   bzd_msg_if pace ();
   bzd_msg_if err ();
@@ -159,6 +160,7 @@ module bzd_top
       .ack(ack_bus),
       .fol(fol),
       .sent(sent),
+      .rcv(rcv),
       .ev(ev_tracker)
   );
 
@@ -210,6 +212,7 @@ module bzd_top
       .home_id(home_id),
       .ctl(ctl),
       .vic(vic),
+      .rcv(rcv),
       .pace(pace),
       .ev(ev_evict)
   );

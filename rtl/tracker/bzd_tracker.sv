@@ -10,6 +10,7 @@ module bzd_tracker
           bzd_ack_if.tracker    ack,
           bzd_follow_if.tracker fol,
           bzd_sent_if.tracker   sent,
+          bzd_recover_if.tracker rcv,
           bzd_event_if.source   ev
 );
 
@@ -244,6 +245,20 @@ module bzd_tracker
       .key_rq_id    (key_rq_id),
       .match_hit    (rq_match),
       .match_wait   (rq_match_wait)
+  );
+
+  // Hold each recovery behind the older locks on its blocks
+  bzd_tracker_hold u_hold (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .recover_valid (alloc_valid[0] && (alloc_data[0].kind == TRK_RECOVER)),
+      .recover_tid   (alloc_tid[0]),
+      .recover_addr  (alloc_data[0].addr),
+      .recover_region(alloc_data[0].region_lock),
+      .recover_rlog  (alloc_data[0].rlog),
+      .active        (active),
+      .trk           (trk),
+      .hold          (rcv.hold)
   );
 
   // Report idle for the drain

@@ -41,6 +41,9 @@ module bzd_tracker_chk
     input logic [      CORE_W-1:0] sent_core,
     input logic [GROUP_BLOCKS-1:0] sent_mask,
 
+    // Recovery hold
+    input logic [NUM_TRACKERS-1:0] hold,
+
     // Follow-ups
     input logic         rsp_valid,
     input logic         rsp_ready,
@@ -58,6 +61,8 @@ module bzd_tracker_chk
 
   logic                    block_clash;
   logic                    region_clash;
+  logic [NUM_TRACKERS-1:0] older         [NUM_TRACKERS];
+  logic [NUM_TRACKERS-1:0] blocked;
   logic [NUM_TRACKERS-1:0] zero_seen;
   logic [NUM_TRACKERS-1:0] alloc_hit;
   logic [   TRK_CNT_W-1:0] alloc_count;
@@ -71,33 +76,67 @@ module bzd_tracker_chk
   logic [ RETRY_DEPTH-1:0] rq_waiting;
   logic [ RETRY_DEPTH-1:0] rq_met;
 
-  // Two aligned regions overlap when they agree above the larger one's size
-  function automatic logic regions_overlap(
-      input logic [BADDR_W-1:0] first_addr, input logic [RLOG_W-1:0] first_rlog,
-      input logic [BADDR_W-1:0] second_addr, input logic [RLOG_W-1:0] second_rlog);
+  // Two locks share a block when they agree above the larger one's size
+  function automatic logic locks_overlap(
+      input logic [BADDR_W-1:0] first_addr, input logic first_region,
+      input logic [RLOG_W-1:0] first_rlog, input logic [BADDR_W-1:0] second_addr,
+      input logic second_region, input logic [RLOG_W-1:0] second_rlog);
+    logic [RLOG_W-1:0] first_size;
+    logic [RLOG_W-1:0] second_size;
     logic [RLOG_W-1:0] larger;
-    larger = (first_rlog > second_rlog) ? first_rlog : second_rlog;
+    first_size = first_region ? first_rlog : '0;
+    second_size = second_region ? second_rlog : '0;
+    larger = (first_size > second_size) ? first_size : second_size;
     return (first_addr >> larger) == (second_addr >> larger);
   endfunction
 
-  // Find two block locks on one block, or overlapping region locks other than the
-  // evictions of one region's entries of different owners
+  // Order the current uses by age. A new use is younger than every active one, and slot 1
+  // is younger than slot 0.
+  for (genvar j = 0; j < NUM_TRACKERS; j++) begin : gen_age
+    logic [NUM_TRACKERS-1:0] slot0_bit;
+    assign slot0_bit = (alloc_valid[0] && alloc_valid[1] && alloc_tid[1] == TRK_W'(j)) ?
+        (NUM_TRACKERS'(1) << alloc_tid[0]) : '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) older[j] <= '0;
+      else if (alloc_hit[j]) older[j] <= active | slot0_bit;
+      else older[j] <= older[j] & ~alloc_hit;
+    end
+  end
+
+  // Find two locks of one grain on one block, other than those that share blocks by design:
+  // region victims of different owners, a recovery over older locks, and a region victim of
+  // another owner beside a recovery. Find recoveries whose hold is clear while an older
+  // tracker still locks one of their blocks.
   always_comb begin
     block_clash  = 1'b0;
     region_clash = 1'b0;
+    for (int j = 0; j < NUM_TRACKERS; j++) begin
+      blocked[j] = 1'b0;
+      for (int i = 0; i < NUM_TRACKERS; i++) begin
+        if (i != j && active[i] && active[j] && older[j][i] && locks_overlap(
+                trk[i].addr, trk[i].region_lock, trk[i].rlog, trk[j].addr, trk[j].region_lock,
+                trk[j].rlog
+            )) begin
+          blocked[j] = 1'b1;
+        end
+      end
+    end
     for (int i = 0; i < NUM_TRACKERS; i++) begin
       for (int j = i + 1; j < NUM_TRACKERS; j++) begin
-        if (active[i] && active[j]) begin
-          if (!trk[i].region_lock && !trk[j].region_lock && trk[i].addr == trk[j].addr) begin
-            block_clash = 1'b1;
-          end
-          if (trk[i].region_lock && trk[j].region_lock &&
-              !(trk[i].kind == TRK_EVICT_REGION && trk[j].kind == TRK_EVICT_REGION &&
+        if (active[i] && active[j] && (trk[i].region_lock == trk[j].region_lock) &&
+            locks_overlap(
+                trk[i].addr, trk[i].region_lock, trk[i].rlog, trk[j].addr, trk[j].region_lock,
+                trk[j].rlog
+            )) begin
+          if (!(trk[i].kind == TRK_EVICT_REGION && trk[j].kind == TRK_EVICT_REGION &&
                 trk[i].requester != trk[j].requester) &&
-              regions_overlap(
-                  trk[i].addr, trk[i].rlog, trk[j].addr, trk[j].rlog
-              )) begin
-            region_clash = 1'b1;
+              !(trk[j].kind == TRK_RECOVER && older[j][i]) &&
+              !(trk[i].kind == TRK_RECOVER && older[i][j]) &&
+              !(trk[i].kind == TRK_RECOVER && trk[j].kind == TRK_EVICT_REGION) &&
+              !(trk[j].kind == TRK_RECOVER && trk[i].kind == TRK_EVICT_REGION)) begin
+            if (trk[i].region_lock) region_clash = 1'b1;
+            else block_clash = 1'b1;
           end
         end
       end
@@ -108,6 +147,33 @@ module bzd_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n) !block_clash);
   a_region_locks_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !region_clash);
+
+  // A recovery is allocated alone, in slot 0
+  a_recover_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid[0] && alloc_data[0].kind == TRK_RECOVER |-> !alloc_valid[1]);
+  a_recover_not_slot1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid[1] |-> alloc_data[1].kind != TRK_RECOVER);
+
+  // Hold a recovery while an older lock on its blocks is active, and release it in the cycle
+  // after the last such lock retires
+  for (genvar j = 0; j < NUM_TRACKERS; j++) begin : gen_hold
+    logic blocked_last;
+    logic alloc_last;
+
+    always_ff @(posedge clk) begin
+      blocked_last <= blocked[j];
+      alloc_last   <= alloc_hit[j];
+    end
+
+    a_hold_blocked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active[j] && trk[j].kind == TRK_RECOVER && blocked[j] |-> hold[j]);
+    a_hold_released :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active[j] && trk[j].kind == TRK_RECOVER && hold[j] |-> alloc_last || blocked_last);
+  end
 
   // Allocation only of free ids, slot 1 only with slot 0
   assign alloc_count = TRK_CNT_W'(alloc_valid[0]) + TRK_CNT_W'(alloc_valid[1]);
@@ -490,6 +556,7 @@ bind bzd_tracker bzd_tracker_chk u_bzd_tracker_chk (
     .sent_gen      (sent.gen),
     .sent_core     (sent.core),
     .sent_mask     (sent.mask),
+    .hold          (rcv.hold),
     .rsp_valid     (rsp_valid),
     .rsp_ready     (rsp_ready),
     .rsp_msg       (rsp_msg),

@@ -32,6 +32,7 @@ module tb_bzd_lookup;
   bzd_event_if ev_array ();
   bzd_event_if ev_evict ();
   bzd_msg_if pace ();
+  bzd_recover_if rcv ();
 
   bzd_lookup u_lookup (
       .clk    (clk),
@@ -61,6 +62,7 @@ module tb_bzd_lookup;
       .home_id(HOME),
       .ctl    (ctl),
       .vic    (vic),
+      .rcv    (rcv),
       .pace   (pace),
       .ev     (ev_evict)
   );
@@ -134,6 +136,7 @@ module tb_bzd_lookup;
     egr.rsp_free = EGQ_CNT_W'(RSP_DEC_DEPTH);
     egr.llc_free = EGQ_CNT_W'(LLC_DEC_DEPTH);
     pace.ready   = 1'b1;
+    rcv.hold     = '0;
     forever begin
       @(posedge clk);
       #1;
