@@ -33,6 +33,11 @@ module bzd_retry_queue
     input logic [       SET_W-1:0] trk_set   [NUM_TRACKERS],
     input logic [   TRK_CNT_W-1:0] free_count,
 
+    // Allocation at S5, which a park of the same cycle can name
+    input logic                     alloc_valid[2],
+    input logic [        TRK_W-1:0] alloc_tid  [2],
+    input logic [        GEN_W-1:0] alloc_gen  [2],
+
     // Retirement broadcast
     input logic             ret_valid,
     input logic [TRK_W-1:0] ret_tid,
@@ -94,8 +99,11 @@ module bzd_retry_queue
       park_new_onehot;
   assign done_onehot = done_valid ? (RETRY_DEPTH'(1) << done_rq_id) : '0;
 
-  // Recheck the wait condition against live tracker state
-  assign tracker_live = active[park_wait.tid] && (gen[park_wait.tid] == park_wait.gen);
+  // Recheck the wait condition against live tracker state. A request parked behind the
+  // recovery that its own lookup starts names a tracker that becomes active only next cycle.
+  assign tracker_live = (active[park_wait.tid] && (gen[park_wait.tid] == park_wait.gen)) ||
+      (alloc_valid[0] && (alloc_tid[0] == park_wait.tid) && (alloc_gen[0] == park_wait.gen)) ||
+      (alloc_valid[1] && (alloc_tid[1] == park_wait.tid) && (alloc_gen[1] == park_wait.gen));
 
   always_comb begin
     set_busy = 1'b0;

@@ -47,10 +47,12 @@ bzd_ack_if.sv
 bzd_follow_if.sv
 bzd_event_if.sv
 bzd_sent_if.sv
+bzd_recover_if.sv
 bzd_arb_rr.sv
 bzd_tracker_pool.sv
 bzd_tracker_screen.sv
 bzd_tracker_follow.sv
+bzd_tracker_hold.sv
 bzd_tracker_search.sv
 bzd_retry_queue.sv
 bzd_tracker.sv
@@ -65,11 +67,13 @@ rtl/if/bzd_ack_if.sv
 rtl/if/bzd_follow_if.sv
 rtl/if/bzd_event_if.sv
 rtl/if/bzd_sent_if.sv
+rtl/if/bzd_recover_if.sv
 rtl/lib/bzd_arb_rr.sv
 ${BZD_FV_RTL}/bzd_tracker_pkg.sv
 ${BZD_FV_RTL}/bzd_tracker_pool.sv
 ${BZD_FV_RTL}/bzd_tracker_screen.sv
 ${BZD_FV_RTL}/bzd_tracker_follow.sv
+${BZD_FV_RTL}/bzd_tracker_hold.sv
 ${BZD_FV_RTL}/bzd_tracker_search.sv
 ${BZD_FV_RTL}/bzd_retry_queue.sv
 ${BZD_FV_RTL}/bzd_tracker.sv

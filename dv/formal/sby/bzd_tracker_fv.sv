@@ -22,9 +22,11 @@ module bzd_tracker_fv
     input logic           choose_park,
     input logic           choose_alloc,
     input logic           choose_evict,
+    input logic           choose_recover,
     input bzd_wait_t      park_cond,
     input bzd_trk_alloc_t req_fields,
     input bzd_trk_alloc_t evict_fields,
+    input bzd_trk_alloc_t recover_fields,
 
     // Response in and the follow-up sinks
     input logic     ack_valid,
@@ -53,6 +55,7 @@ module bzd_tracker_fv
   bzd_follow_if fol ();
   bzd_event_if ev ();
   bzd_sent_if sent ();
+  bzd_recover_if rcv ();
 
   // Harness state
   logic                              first = 1'b1;
@@ -71,12 +74,18 @@ module bzd_tracker_fv
   logic                              take_new;
   logic                              pipe_busy;
   logic           [             1:0] need;
+  logic                              do_request;
+  logic                              do_recover;
   logic                              do_alloc;
   logic                              do_evict;
   logic                              do_park;
   logic                              do_decide;
   bzd_trk_alloc_t                    alloc_req;
+  bzd_trk_alloc_t                    alloc_request;
+  bzd_trk_alloc_t                    alloc_recover;
   bzd_trk_alloc_t                    alloc_evict;
+  logic           [NUM_TRACKERS-1:0] younger_x;
+  logic           [NUM_TRACKERS-1:0] alloc_hits;
   logic           [             3:0] mode_care;
 
   // Unit state and outputs read by the properties
@@ -84,6 +93,7 @@ module bzd_tracker_fv
   logic           [       GEN_W-1:0] gen           [NUM_TRACKERS];
   bzd_trk_alloc_t                    trk           [NUM_TRACKERS];
   logic           [NUM_TRACKERS-1:0] compack_due;
+  logic           [NUM_TRACKERS-1:0] hold;
   logic           [GROUP_BLOCKS-1:0] sent_blocks   [NUM_TRACKERS];
   logic           [   NUM_CORES-1:0] sent_cores    [NUM_TRACKERS];
   logic           [NUM_TRACKERS-1:0] retirable;
@@ -118,6 +128,7 @@ module bzd_tracker_fv
       .ack  (ack),
       .fol  (fol),
       .sent (sent),
+      .rcv  (rcv),
       .ev   (ev)
   );
 
@@ -126,6 +137,7 @@ module bzd_tracker_fv
   assign gen = u_dut.gen;
   assign trk = u_dut.trk;
   assign compack_due = u_dut.compack_due;
+  assign hold = rcv.hold;
   assign sent_blocks = u_dut.u_screen.sent_blocks;
   assign sent_cores = u_dut.u_screen.sent_cores;
   assign retirable = u_dut.u_pool.retire_candidates;
@@ -205,22 +217,32 @@ module bzd_tracker_fv
   assign srch.srch_rq_id = s1.rq_id;
 
   // Decide at S5. A conflict parks, and so does an allocation without enough free trackers.
+  // A lookup that finds an uncorrectable entry starts its recovery in slot 0 whatever the
+  // locks, and parks its request.
   assign need = 2'd1 + 2'(choose_evict);
-  assign do_alloc = s5.valid && !s5.conflict && !choose_park && choose_alloc &&
+  assign do_recover = s5.valid && choose_recover && (free_count >= TRK_CNT_W'(1));
+  assign do_request = s5.valid && !choose_recover && !s5.conflict && !choose_park && choose_alloc &&
       (free_count >= TRK_CNT_W'(need));
-  assign do_evict = do_alloc && choose_evict;
-  assign do_park = s5.valid && !do_alloc && (s5.conflict || choose_park || choose_alloc);
+  assign do_alloc = do_request || do_recover;
+  assign do_evict = do_request && choose_evict;
+  assign do_park = s5.valid && !do_request &&
+      (s5.conflict || choose_park || choose_alloc || choose_recover);
   assign do_decide = s5.valid && !do_park;
 
   always_comb begin
-    alloc_req = req_fields;
-    alloc_req.kind = TRK_REQ;
-    alloc_req.addr = s5.req.addr;
-    alloc_req.region_lock = 1'b0;
-    alloc_req.rlog = mode_rlog;
-    alloc_req.set = s5.set;
-    alloc_req.requester = s5.req.src;
-    alloc_req.txn = s5.req.txn;
+    alloc_request = req_fields;
+    alloc_request.kind = TRK_REQ;
+    alloc_request.addr = s5.req.addr;
+    alloc_request.region_lock = 1'b0;
+    alloc_request.rlog = mode_rlog;
+    alloc_request.set = s5.set;
+    alloc_request.requester = s5.req.src;
+    alloc_request.txn = s5.req.txn;
+    alloc_recover = recover_fields;
+    alloc_recover.kind = TRK_RECOVER;
+    alloc_recover.rlog = mode_rlog;
+    alloc_recover.set = s5.set;
+    alloc_req = do_recover ? alloc_recover : alloc_request;
     alloc_evict = evict_fields;
     alloc_evict.rlog = mode_rlog;
   end
@@ -243,11 +265,12 @@ module bzd_tracker_fv
   assign srch.done_valid = done_valid;
   assign srch.done_rq_id = done_rq_id;
 
-  // Use only eviction and recovery kinds in the eviction slot, with the lock grain of the kind,
-  // no follow-up and no CompAck
+  // Use only eviction kinds in the eviction slot, with the lock grain of the kind, and give
+  // evictions and recoveries no follow-up and no CompAck
   always_comb begin
-    assume (evict_fields.kind inside {TRK_EVICT_BLOCK, TRK_EVICT_REGION, TRK_RECOVER});
+    assume (evict_fields.kind inside {TRK_EVICT_BLOCK, TRK_EVICT_REGION});
     assume (evict_fields.follow == FOLLOW_NONE && !evict_fields.expect_compack);
+    assume (recover_fields.follow == FOLLOW_NONE && !recover_fields.expect_compack);
     if (evict_fields.kind == TRK_EVICT_BLOCK) assume (!evict_fields.region_lock);
     if (evict_fields.kind == TRK_EVICT_REGION) assume (evict_fields.region_lock);
   end
@@ -255,7 +278,11 @@ module bzd_tracker_fv
   // Mark younger lookups that a new lock covers, as the S5 broadcast does
   function automatic logic covered(input bzd_fv_stage_t lookup);
     logic hit;
-    hit = do_alloc && (lookup.req.addr == alloc_req.addr);
+    if (alloc_req.region_lock) begin
+      hit = do_alloc && bzd_region_hit(lookup.req.addr, alloc_req.addr, mode_care);
+    end else begin
+      hit = do_alloc && (lookup.req.addr == alloc_req.addr);
+    end
     if (do_evict) begin
       if (alloc_evict.region_lock) begin
         hit = hit || bzd_region_hit(lookup.req.addr, alloc_evict.addr, mode_care);
@@ -265,6 +292,21 @@ module bzd_tracker_fv
     end
     return lookup.valid && hit;
   endfunction
+
+  // Order the current uses against the chosen tracker's: slot 0 is older than slot 1, and
+  // any later allocation is younger
+  always_comb begin
+    alloc_hits = '0;
+    if (do_alloc) alloc_hits[alloc_tid[0]] = 1'b1;
+    if (do_evict) alloc_hits[alloc_tid[1]] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) younger_x <= '0;
+    else if (do_alloc && alloc_tid[0] == tracker_x) younger_x <= do_evict ? (NUM_TRACKERS'(1) << alloc_tid[1]) : '0;
+    else if (do_evict && alloc_tid[1] == tracker_x) younger_x <= '0;
+    else younger_x <= younger_x | alloc_hits;
+  end
 
   // Advance the pipeline
   always_ff @(posedge clk) begin

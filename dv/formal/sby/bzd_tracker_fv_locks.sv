@@ -1,28 +1,39 @@
-// Lock exclusion properties
+// Lock exclusion and recovery hold properties
 
 module bzd_tracker_fv_locks
   import bzd_pkg::*;
   import bzd_tracker_pkg::*;
   import bzd_tracker_fv_pkg::*;
 (
+    input logic                              clk,
     input logic                              rst_n,
+    input logic           [       TRK_W-1:0] tracker_x,
     input logic           [     BADDR_W-1:0] block_x,
     input logic           [      CORE_W-1:0] core_x,
     input bzd_fv_stage_t                     s5,
     input logic                              do_alloc,
+    input logic                              do_request,
     input logic                              do_evict,
     input bzd_trk_alloc_t                    alloc_evict,
+    input logic           [       TRK_W-1:0] alloc_tid  [           2],
     input logic           [NUM_TRACKERS-1:0] active,
     input logic           [NUM_TRACKERS-1:0] retirable,
+    input logic           [NUM_TRACKERS-1:0] hold,
+    input logic           [NUM_TRACKERS-1:0] younger_x,
     input bzd_trk_alloc_t                    trk        [NUM_TRACKERS]
 );
 
+  logic [NUM_TRACKERS-1:0] block_locks;
   logic [NUM_TRACKERS-1:0] block_holders;
   logic [NUM_TRACKERS-1:0] region_holders;
-  logic [NUM_TRACKERS-1:0] recovery_holders;
   logic [NUM_TRACKERS-1:0] victim_holders;
   logic [NUM_TRACKERS-1:0] owner_holders;
+  logic [NUM_TRACKERS-1:0] blockers;
+  logic [NUM_TRACKERS-1:0] younger_requests;
   logic                    victim_covers;
+  logic                    recovery_x;
+  logic                    blocked_last;
+  logic                    taken_last;
 
   // Region of 2^rlog blocks that contains the chosen block, never wider than a 16-block group
   function automatic logic contains(input logic [BADDR_W-1:0] addr, input logic [RLOG_W-1:0] rlog);
@@ -30,49 +41,75 @@ module bzd_tracker_fv_locks
         ((addr[3:0] ^ block_x[3:0]) >> rlog) == 4'b0000;
   endfunction
 
-  // Find the block locks on the chosen block and the region locks that contain it, by kind
+  // Two locks share a block when they agree above the larger one's size
+  function automatic logic share(input bzd_trk_alloc_t first, input bzd_trk_alloc_t second);
+    logic [RLOG_W-1:0] larger;
+    larger = '0;
+    if (first.region_lock) larger = first.rlog;
+    if (second.region_lock && second.rlog > larger) larger = second.rlog;
+    return (first.addr >> larger) == (second.addr >> larger);
+  endfunction
+
+  // Find the block locks on the chosen block and the region locks that contain it, by kind,
+  // and the locks that share a block with the chosen tracker's
+  assign recovery_x = active[tracker_x] && trk[tracker_x].kind == TRK_RECOVER;
+
   for (genvar i = 0; i < NUM_TRACKERS; i++) begin : gen_holder
-    assign block_holders[i] = active[i] && !trk[i].region_lock && trk[i].addr == block_x;
+    assign block_locks[i] = active[i] && !trk[i].region_lock && trk[i].addr == block_x;
+    assign block_holders[i] = block_locks[i] && trk[i].kind != TRK_RECOVER;
     assign region_holders[i] = active[i] && trk[i].region_lock && contains(
         trk[i].addr, trk[i].rlog
     );
     assign victim_holders[i] = region_holders[i] && trk[i].kind == TRK_EVICT_REGION;
-    assign recovery_holders[i] = region_holders[i] && trk[i].kind != TRK_EVICT_REGION;
     assign owner_holders[i] = victim_holders[i] && trk[i].requester == core_x;
+    assign blockers[i] = recovery_x && active[i] && TRK_W'(i) != tracker_x && !younger_x[i] &&
+        share(trk[i], trk[tracker_x]);
+    assign younger_requests[i] = recovery_x && active[i] && younger_x[i] &&
+        trk[i].kind == TRK_REQ && share(trk[i], trk[tracker_x]);
   end
 
   // Let only active trackers retire, at any time, since the proof frees the retirement choice
   always_comb assume ((retirable & ~active) == '0);
 
-  // Take a victim only where the way locks allow it: a block without a block lock, a region
-  // entry whose region holds no recovery and no victim of the same owner, or a recovery where
-  // no region lock is held. Never take the request's own block.
+  // Take a victim only where the way locks allow it: a block without a block lock, or a region
+  // entry whose region holds no victim of the same owner. A recovery's way is already invalid,
+  // so the other entries of its region stay eligible. Never take the request's own block.
   always_comb begin
     victim_covers = 1'b0;
     for (int i = 0; i < NUM_TRACKERS; i++) begin
       if (victim_holders[i] && trk[i].requester == alloc_evict.requester) victim_covers = 1'b1;
     end
     if (do_evict) begin
-      if (!alloc_evict.region_lock && alloc_evict.addr == block_x) assume (block_holders == '0);
+      if (!alloc_evict.region_lock && alloc_evict.addr == block_x) assume (block_locks == '0);
       if (alloc_evict.region_lock && contains(alloc_evict.addr, alloc_evict.rlog)) begin
-        if (alloc_evict.kind == TRK_EVICT_REGION) begin
-          assume (recovery_holders == '0 && !victim_covers);
-        end else begin
-          assume (region_holders == '0);
-        end
+        assume (!victim_covers);
       end
-      if (do_alloc && !alloc_evict.region_lock) assume (alloc_evict.addr != s5.req.addr);
+      if (do_request && !alloc_evict.region_lock) assume (alloc_evict.addr != s5.req.addr);
     end
   end
 
-  // Prove exclusion: one block lock per block, and region locks that overlap only as victims of
-  // different owners
+  // Remember whether the chosen recovery was just allocated or blocked last cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      blocked_last <= 1'b0;
+      taken_last   <= 1'b0;
+    end else begin
+      blocked_last <= blockers != '0;
+      taken_last   <= (do_alloc && alloc_tid[0] == tracker_x) || (do_evict && alloc_tid[1] == tracker_x);
+    end
+  end
+
+  // Prove exclusion apart from recoveries: one block lock per block, and region victims of one
+  // owner apart. A recovery may lock blocks that older trackers lock, but it is held while any
+  // of them is active and released in the cycle after the last one retires, and no younger
+  // request locks its blocks.
   always_comb begin
     if (rst_n) begin
       assert ((block_holders & (block_holders - 1'b1)) == '0);
-      assert ((recovery_holders & (recovery_holders - 1'b1)) == '0);
-      assert (recovery_holders == '0 || victim_holders == '0);
       assert ((owner_holders & (owner_holders - 1'b1)) == '0);
+      if (blockers != '0) assert (hold[tracker_x]);
+      if (recovery_x && hold[tracker_x]) assert (taken_last || blocked_last);
+      assert (younger_requests == '0);
     end
   end
 

@@ -16,7 +16,7 @@ FORMAL_PROOFS := locks count ack retry progress
 
 # Planted faults: the file, the line as written, the faulty line and the task that must fail
 # (the fault's own name when not given). Each is applied to a copy of the unit.
-FORMAL_FAULTS := locks count ack ack_sent retry progress
+FORMAL_FAULTS := locks count ack ack_sent retry progress hold
 
 FAULT_locks_FILE := bzd_tracker_search.sv
 FAULT_locks_FROM := assign block_match[i] = active[i] && !trk[i].region_lock
@@ -32,6 +32,10 @@ FAULT_ack_sent_FILE := bzd_tracker_screen.sv
 FAULT_ack_sent_FROM := assign core_gated = (trk[t].kind == TRK_EVICT_BLOCK) || (trk[t].kind == TRK_RECOVER);
 FAULT_ack_sent_TO := assign core_gated = (trk[t].kind == TRK_EVICT_BLOCK);
 FAULT_ack_sent_TASK := ack_bmc
+FAULT_hold_FILE := bzd_tracker_hold.sv
+FAULT_hold_FROM := assign care = trk[i].region_lock ? bzd_region_care(trk[i].rlog) : '1;
+FAULT_hold_TO := assign care = '1;
+FAULT_hold_TASK := locks
 FAULT_retry_FILE := bzd_retry_queue.sv
 FAULT_retry_FROM := older[e] <= used;
 FAULT_retry_TO := older[e] <= ~used;

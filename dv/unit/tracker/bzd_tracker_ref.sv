@@ -11,6 +11,7 @@ package bzd_tracker_ref_pkg;
   localparam int WAKE_MAX = 2;
   localparam int FOLLOW_MAX = 8;
   localparam int REJECT_MAX = 3;
+  localparam int HOLD_MAX = 2;
 
   typedef struct {
     bit active;
@@ -31,6 +32,10 @@ package bzd_tracker_ref_pkg;
     int done_cycle;
     int alloc_cycle;
     int serial;
+    int blocker_id[$];
+    int blocker_serial[$];
+    int release_cycle;
+    bit [NUM_CORES-1:0] backinv_cores;
   } tracker_t;
 
   typedef struct {
@@ -48,8 +53,10 @@ package bzd_tracker_ref_pkg;
   typedef struct {
     bit blk_hit;
     bzd_wait_t blk_wait;
+    bzd_wait_t blk_waits[$];
     bit reg_hit;
     bzd_wait_t reg_wait;
+    bzd_wait_t reg_waits[$];
     bit rq_hit;
     bzd_wait_t rq_waits[$];
     bit [NUM_WAYS-1:0] way_lock;
@@ -110,6 +117,10 @@ package bzd_tracker_ref_pkg;
     bit log_valid;
     bzd_elog_t log;
     bit idle;
+    bit [NUM_TRACKERS-1:0] hold;
+    bit pace_valid;
+    bit pace_ready;
+    bzd_msg_t pace_msg;
   } sample_t;
 
   typedef struct {
@@ -154,6 +165,10 @@ package bzd_tracker_ref_pkg;
     int stat_sent_reports;
     int stat_early_rejected;
     int stat_early_core_rejected;
+    int stat_recoveries;
+    int stat_recoveries_held;
+    int stat_recover_backinvs;
+    int stat_held_cycles;
     int recent_retire_cycle[$];
     int recent_retire_set[$];
 
@@ -209,6 +224,41 @@ package bzd_tracker_ref_pkg;
 
     function bit same_region(bit [BADDR_W-1:0] a, bit [BADDR_W-1:0] b, bit [RLOG_W-1:0] rlog);
       return (a >> rlog) == (b >> rlog);
+    endfunction
+
+    // First block and size of the blocks that a tracker locks
+    function void lock_span(bzd_trk_alloc_t d, output longint first, output longint size);
+      size  = d.region_lock ? (longint'(1) << d.rlog) : 1;
+      first = longint'(d.addr) - (longint'(d.addr) % size);
+    endfunction
+
+    function bit locks_share(bzd_trk_alloc_t a, bzd_trk_alloc_t b);
+      longint a_first, a_size, b_first, b_size;
+      lock_span(a, a_first, a_size);
+      lock_span(b, b_first, b_size);
+      return a_first < b_first + b_size && b_first < a_first + a_size;
+    endfunction
+
+    // Blocks of the lock within its 16-block group, the mask of a recovery BackInv
+    function bit [GROUP_BLOCKS-1:0] lock_mask(bzd_trk_alloc_t d);
+      longint first, size;
+      longint group_first;
+      bit [GROUP_BLOCKS-1:0] mask = '0;
+      lock_span(d, first, size);
+      group_first = longint'(d.addr) - (longint'(d.addr) % GROUP_BLOCKS);
+      for (int b = 0; b < GROUP_BLOCKS; b++) begin
+        if (group_first + b >= first && group_first + b < first + size) mask[b] = 1'b1;
+      end
+      return mask;
+    endfunction
+
+    // A recovery waits for the trackers that locked one of its blocks before it
+    function bit recovery_blocked(int id);
+      foreach (trk[id].blocker_id[k]) begin
+        int other = trk[id].blocker_id[k];
+        if (trk[other].active && trk[other].serial == trk[id].blocker_serial[k]) return 1;
+      end
+      return 0;
     endfunction
 
     function string wait_text(bzd_wait_t w);
@@ -489,6 +539,7 @@ package bzd_tracker_ref_pkg;
           s.blk_wait.tid = TRK_W'(i);
           s.blk_wait.gen = trk[i].gen;
           s.blk_wait.set = trk[i].data.set;
+          s.blk_waits.push_back(s.blk_wait);
         end
         if (trk[i].data.region_lock && same_region(addr, trk[i].data.addr, trk[i].data.rlog)) begin
           s.reg_hit = 1;
@@ -496,6 +547,7 @@ package bzd_tracker_ref_pkg;
           s.reg_wait.tid = TRK_W'(i);
           s.reg_wait.gen = trk[i].gen;
           s.reg_wait.set = trk[i].data.set;
+          s.reg_waits.push_back(s.reg_wait);
         end
       end
       own = rq.size();
@@ -564,6 +616,8 @@ package bzd_tracker_ref_pkg;
       if (rq.size() == RETRY_DEPTH) stat_rq_full++;
       check_issue(s);
       check_hold(s);
+      check_recovery_hold(s);
+      check_pace(s);
 
       // Check the search result of the lookup two cycles back
       if (expect_search.exists(c)) check_search(s, expect_search[c]);
@@ -685,6 +739,11 @@ package bzd_tracker_ref_pkg;
       end
       foreach (retiring[i]) if (retiring[i]) wake(c, i);
       foreach (retiring[i]) if (retiring[i]) trk[i].active = 0;
+      foreach (trk[i]) begin
+        if (trk[i].active && trk[i].data.kind == TRK_RECOVER && trk[i].release_cycle == NEVER &&
+            !recovery_blocked(i))
+          trk[i].release_cycle = c;
+      end
 
       // Apply the allocations, slot 0 before slot 1
       if (s.alloc_valid[1]) check(s.alloc_valid[0], c, "slot 1 allocated without slot 0");
@@ -751,6 +810,21 @@ package bzd_tracker_ref_pkg;
       trk[id].done_cycle = -1;
       trk[id].alloc_cycle = c;
       trk[id].serial = serial++;
+      trk[id].blocker_id.delete();
+      trk[id].blocker_serial.delete();
+      trk[id].backinv_cores = '0;
+      trk[id].release_cycle = NEVER;
+      if (data.kind == TRK_RECOVER) begin
+        foreach (trk[i]) begin
+          if (i != id && trk[i].active && locks_share(trk[i].data, data)) begin
+            trk[id].blocker_id.push_back(i);
+            trk[id].blocker_serial.push_back(trk[i].serial);
+          end
+        end
+        if (trk[id].blocker_id.size() == 0) trk[id].release_cycle = c;
+        else stat_recoveries_held++;
+        stat_recoveries++;
+      end
       stat_allocs++;
       if (data.count == 0 && data.follow == FOLLOW_READSEND) owe_follow(id, c, 1);
       if (data.count == 0 && data.follow == FOLLOW_GRANTM) owe_follow(id, c, 0);
@@ -867,22 +941,82 @@ package bzd_tracker_ref_pkg;
         check(!s.rq_hold_new, c, "rq_hold_new high with no entry waiting for free trackers");
     endfunction
 
+    // A recovery is held while an older lock on its blocks is active, and released a few
+    // cycles after the last one retires
+    function void check_recovery_hold(sample_t s);
+      int c = s.cycle;
+      foreach (trk[i]) begin
+        if (!trk[i].active || trk[i].data.kind != TRK_RECOVER || trk[i].alloc_cycle >= c) continue;
+        if (recovery_blocked(i)) begin
+          check(s.hold[i], c, $sformatf("recovery %0d not held while an older lock is active", i));
+          stat_held_cycles++;
+        end else if (c >= trk[i].release_cycle + HOLD_MAX) begin
+          check(!s.hold[i], c, $sformatf(
+                "recovery %0d still held %0d cycles after its last older lock retired",
+                i,
+                c - trk[i].release_cycle
+                ));
+        end
+      end
+    endfunction
+
+    // A recovery BackInv goes to one core once, with the tracker's address and mask, and
+    // only after every older lock on its blocks has retired
+    function void check_pace(sample_t s);
+      int c = s.cycle;
+      int id;
+      bit [GROUP_BLOCKS-1:0] mask;
+      if (!(s.pace_valid && s.pace_ready)) return;
+      id = s.pace_msg.tracker;
+      if (!trk[id].active || trk[id].data.kind != TRK_RECOVER || trk[id].gen != s.pace_msg.gen) begin
+        fail(c, $sformatf("BackInv of tracker %0d gen %0d, which is no live recovery", id,
+                          s.pace_msg.gen));
+        return;
+      end
+      mask = lock_mask(trk[id].data);
+      check(!recovery_blocked(id), c, $sformatf(
+            "recovery %0d sends a BackInv while an older lock on its blocks is active", id));
+      check(s.pace_msg.opcode == OP_BACKINV && s.pace_msg.dir_inv && s.pace_msg.addr == trk[id].data.addr &&
+              s.pace_msg.mask == mask && $onehot(s.pace_msg.targets), c, $sformatf(
+            "recovery %0d BackInv op %0d addr %h mask %h targets %h, expected addr %h mask %h",
+            id,
+            s.pace_msg.opcode,
+            s.pace_msg.addr,
+            s.pace_msg.mask,
+            s.pace_msg.targets,
+            trk[id].data.addr,
+            mask
+            ));
+      check((s.pace_msg.targets & trk[id].backinv_cores) == '0, c, $sformatf(
+            "recovery %0d sends a second BackInv to a core", id));
+      trk[id].backinv_cores |= s.pace_msg.targets;
+      stat_recover_backinvs++;
+    endfunction
+
     function void check_search(sample_t s, search_t e);
       int c = s.cycle;
       bit found = 0;
       check(s.blk_hit == e.blk_hit, c, $sformatf("blk_hit %0d, expected %0d", s.blk_hit, e.blk_hit
             ));
-      if (s.blk_hit && e.blk_hit)
-        check(
-            s.blk_wait.kind == WAIT_TRACKER && s.blk_wait.tid == e.blk_wait.tid && s.blk_wait.gen == e.blk_wait.gen,
-            c, $sformatf("blk_wait %s, expected %s", wait_text(s.blk_wait), wait_text(e.blk_wait)));
+      // A recovery can lock blocks that older trackers lock too, and any of them may be named
+      if (s.blk_hit && e.blk_hit) begin
+        found = 0;
+        foreach (e.blk_waits[i]) if (wait_equal(s.blk_wait, e.blk_waits[i])) found = 1;
+        check(found, c, $sformatf(
+              "blk_wait %s names none of the %0d block locks, such as %s",
+              wait_text(s.blk_wait), e.blk_waits.size(), wait_text(e.blk_wait)));
+      end
       check(s.reg_hit == e.reg_hit, c, $sformatf("reg_hit %0d, expected %0d", s.reg_hit, e.reg_hit
             ));
-      if (s.reg_hit && e.reg_hit)
-        check(
-            s.reg_wait.kind == WAIT_TRACKER && s.reg_wait.tid == e.reg_wait.tid && s.reg_wait.gen == e.reg_wait.gen,
-            c, $sformatf("reg_wait %s, expected %s", wait_text(s.reg_wait), wait_text(e.reg_wait)));
+      if (s.reg_hit && e.reg_hit) begin
+        found = 0;
+        foreach (e.reg_waits[i]) if (wait_equal(s.reg_wait, e.reg_waits[i])) found = 1;
+        check(found, c, $sformatf(
+              "reg_wait %s names none of the %0d region locks, such as %s",
+              wait_text(s.reg_wait), e.reg_waits.size(), wait_text(e.reg_wait)));
+      end
       check(s.rq_hit == e.rq_hit, c, $sformatf("rq_hit %0d, expected %0d", s.rq_hit, e.rq_hit));
+      found = 0;
       if (s.rq_hit && e.rq_hit) begin
         foreach (e.rq_waits[i]) if (wait_equal(s.rq_wait, e.rq_waits[i])) found = 1;
         check(found, c, $sformatf(

@@ -57,6 +57,8 @@ module tb_bzd_tracker;
   bzd_follow_if fol ();
   bzd_sent_if sent ();
   bzd_event_if ev ();
+  bzd_recover_if rcv ();
+  bzd_msg_if pace ();
 
   bzd_tracker u_dut (
       .clk  (clk),
@@ -66,7 +68,41 @@ module tb_bzd_tracker;
       .ack  (ack),
       .fol  (fol),
       .sent (sent),
+      .rcv  (rcv),
       .ev   (ev)
+  );
+
+  // Send recovery BackInvs through the pacer, which the hold gates
+  logic recover_alloc;
+  logic [GROUP_BLOCKS-1:0] recover_mask;
+
+  assign recover_alloc = srch.alloc_valid[0] && (srch.alloc_data[0].kind == TRK_RECOVER);
+
+  always_comb begin
+    recover_mask = '0;
+    for (int b = 0; b < GROUP_BLOCKS; b++) begin
+      if (srch.alloc_data[0].region_lock) begin
+        recover_mask[b] = ((b >> srch.alloc_data[0].rlog) ==
+                           (int'(srch.alloc_data[0].addr[3:0]) >> srch.alloc_data[0].rlog));
+      end else begin
+        recover_mask[b] = (b == int'(srch.alloc_data[0].addr[3:0]));
+      end
+    end
+  end
+
+  bzd_evict_pacer u_pacer (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .interval       (ctl.pace),
+      .capture_valid  (recover_alloc),
+      .capture_recover(1'b1),
+      .capture_tid    (srch.alloc_tid[0]),
+      .capture_gen    (srch.alloc_gen[0]),
+      .capture_owner  ('0),
+      .capture_addr   (srch.alloc_data[0].addr),
+      .capture_blocks (recover_mask),
+      .hold           (rcv.hold),
+      .pace           (pace)
   );
 
   bzd_tracker_ref model;
@@ -90,6 +126,14 @@ module tb_bzd_tracker;
   int report_cycle[int];
   int hostile_hold[int];
 
+  // Recovery BackInvs taken from the pacer, reported to the trackers when auto_report is set
+  int pace_ready_percent = 100;
+  bit auto_report = 1;
+  bit last_pace_stall = 0;
+  bzd_msg_t last_pace_msg;
+  int pace_cycle[$];
+  bzd_msg_t pace_log[$];
+
   // Follow-up sink
   int ready_percent = 100;
   bit last_rsp_stall = 0;
@@ -106,6 +150,7 @@ module tb_bzd_tracker;
   int ack_delay_max = 40;
   int hostile_percent = 0;
   int need_way_percent = 30;
+  int recover_permille = 4;
   int hot_set_percent = 0;
   int regions_in_use = 4;
   int issue_percent = 70;
@@ -253,6 +298,10 @@ module tb_bzd_tracker;
       s.log_valid = ev.log_valid;
       s.log = ev.log;
       s.idle = ctl.idle;
+      s.hold = rcv.hold;
+      s.pace_valid = pace.valid;
+      s.pace_ready = pace.ready;
+      s.pace_msg = pace.msg;
       if (!rst_n) begin
         if (reset_cycles > 0) begin
           directed_check(ack.ready !== 1'b1, "ack ready high in reset");
@@ -263,6 +312,7 @@ module tb_bzd_tracker;
         have_previous  = 0;
         last_rsp_stall = 0;
         last_llc_stall = 0;
+        last_pace_stall = 0;
       end else begin
         reset_cycles = 0;
         check_handshakes(s);
@@ -283,6 +333,11 @@ module tb_bzd_tracker;
     if (last_llc_stall)
       directed_check(s.fol_llc_valid === 1'b1 && s.fol_llc_cmd == last_llc_cmd,
                      "ReadSend follow-up changed while waiting");
+    if (last_pace_stall)
+      directed_check(s.pace_valid === 1'b1 && s.pace_msg == last_pace_msg,
+                     "recovery BackInv changed while waiting");
+    last_pace_stall = s.pace_valid && !s.pace_ready;
+    last_pace_msg = s.pace_msg;
     last_rsp_stall = s.fol_rsp_valid && !s.fol_rsp_ready;
     last_llc_stall = s.fol_llc_valid && !s.fol_llc_ready;
     last_rsp_msg   = s.fol_rsp_msg;
@@ -296,7 +351,9 @@ module tb_bzd_tracker;
                      s.free_count,
                      s.rq_free,
                      s.rq_hold_new,
-                     s.idle
+                     s.idle,
+                     s.hold,
+                     s.pace_valid
                    }
                    ), "unknown value on a control output");
     if (s.ack_valid) directed_check(!$isunknown(s.ack_accept) || !s.ack_ready, "unknown accept");
@@ -320,6 +377,11 @@ module tb_bzd_tracker;
         sent_acks.push_back(sent);
         if (sent_acks.size() > 256) void'(sent_acks.pop_front());
       end
+    end
+    if (s.pace_valid && s.pace_ready) begin
+      pace_cycle.push_back(s.cycle);
+      pace_log.push_back(s.pace_msg);
+      if (auto_report) answer_backinv(s.cycle, s.pace_msg);
     end
     if (s.fol_llc_valid && s.fol_llc_ready) begin
       follow_seen_llc++;
@@ -475,6 +537,15 @@ module tb_bzd_tracker;
     end
   end
 
+  // Snoop port with random ready for the recovery BackInvs
+  initial begin
+    pace.ready = 1'b0;
+    forever begin
+      @(negedge clk);
+      pace.ready = ($urandom_range(99) < pace_ready_percent);
+    end
+  end
+
   // Follow-up sink with random ready
   initial begin
     fol.rsp_ready = 1'b0;
@@ -493,6 +564,8 @@ module tb_bzd_tracker;
     rst_n = 1'b0;
     ack_queue.delete();
     sent_acks.delete();
+    pace_cycle.delete();
+    pace_log.delete();
     report_queue.delete();
     hostile_hold.delete();
     repeat (cycles) @(posedge clk);
@@ -711,6 +784,7 @@ module tb_bzd_tracker;
   endfunction
 
   `include "tb_bzd_tracker_directed.svh"
+  `include "tb_bzd_tracker_recovery.svh"
   `include "tb_bzd_tracker_random.svh"
   `include "tb_bzd_tracker_fields.svh"
 

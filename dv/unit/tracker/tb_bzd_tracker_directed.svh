@@ -416,12 +416,12 @@ task automatic case_recovery();
   bit [GROUP_BLOCKS-1:0] mask = bzd_region_mask(base, 3'd3);
   int serial;
   $display("case: recovery of a region entry");
+  auto_report = 0;
   d.kind = TRK_RECOVER;
   d.addr = base;
   d.region_lock = 1'b1;
   d.rlog = 3'd3;
   d.set = test_set(2);
-  d.way_mask = NUM_WAYS'(1) << 12;
   d.pending_cores = '1;
   d.count = 8'(NUM_CORES);
   s5_alloc(d, tid, gen);
@@ -436,6 +436,7 @@ task automatic case_recovery();
   expect_ack(make_ack(OP_INVACK, (127 * 37) % NUM_CORES, tid, gen, base, mask, 0), 1,
              "128th InvAck");
   wait_free(NUM_TRACKERS, 10, "recovery retire");
+  auto_report = 1;
   settle();
 endtask
 
@@ -497,11 +498,11 @@ task automatic case_snoop_early_ack();
   wait_free(NUM_TRACKERS, 10, "S victim retire");
 
   // A recovery takes each core's answer after that core's BackInv
+  auto_report = 0;
   d = blank_alloc();
   d.kind = TRK_RECOVER;
   d.addr = addr;
   d.set = test_set(3);
-  d.way_mask = NUM_WAYS'(1) << 4;
   d.pending_cores = '1;
   d.count = 8'(NUM_CORES);
   s5_alloc(d, tid, gen);
@@ -522,6 +523,7 @@ task automatic case_snoop_early_ack();
     serial = push_ack(cycle, make_ack(OP_INVACK, core, tid, gen, addr, own, 0), 1, -1);
   while (!ack_done.exists(serial)) @(negedge clk);
   wait_free(NUM_TRACKERS, 10, "recovery retire");
+  auto_report = 1;
   settle();
 endtask
 
@@ -847,6 +849,8 @@ task automatic run_directed();
   case_region_early_ack();
   case_snoop_early_ack();
   case_recovery();
+  case_recovery_sizes();
+  case_recovery_hold();
   case_park_after_retire();
   case_wake();
   case_oldest_first();

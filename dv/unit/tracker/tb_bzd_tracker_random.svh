@@ -113,27 +113,38 @@ function automatic void answer_allocation(int c, int tid, bit [GEN_W-1:0] gen, b
         ));
       end
     end
-    default: begin
-      bit [GROUP_BLOCKS-1:0] mask = d.region_lock ? bzd_region_mask(
-          d.addr, d.rlog
-      ) : GROUP_BLOCKS'(1) << d.addr[3:0];
-      // One BackInv per core in ascending order, each answered after its report
-      for (int core = 0; core < NUM_CORES; core++) begin
-        int report = push_report(c + 1 + core, tid, gen, mask, core);
-        void'(push_ack(
-            c + 1 + core + random_range(
-                ack_delay_min, 4 * ack_delay_max
-            ),
-            make_ack(
-                OP_INVACK, core, tid, gen, d.addr, mask, 0
-            ),
-            1,
-            use_serial,
-            report
-        ));
-      end
-    end
+    // A recovery is answered BackInv by BackInv as the pacer sends them
+    default: ;
   endcase
+endfunction
+
+// Report a recovery BackInv that has left, and in random traffic answer it as its core:
+// WbData for some blocks of the mask, then the InvAck
+function automatic void answer_backinv(int c, bzd_msg_t msg);
+  int core = -1;
+  int report;
+  int due;
+  int use_serial = model.trk[msg.tracker].serial;
+  foreach (msg.targets[i]) if (msg.targets[i]) core = i;
+  report = push_report(c + 1, msg.tracker, msg.gen, msg.mask, core);
+  if (!random_running) return;
+  due = c + 2 + random_range(ack_delay_min, ack_delay_max);
+  foreach (msg.mask[block]) begin
+    if (msg.mask[block] && $urandom_range(7) == 0)
+      void'(push_ack(
+          due - 1,
+          make_ack(
+              OP_WBDATA, core, msg.tracker, msg.gen, bzd_group_base(msg.addr) | BADDR_W'(block), '0, 0
+          ),
+          1,
+          use_serial,
+          report
+      ));
+  end
+  void'(push_ack(
+      due, make_ack(OP_INVACK, core, msg.tracker, msg.gen, msg.addr, msg.mask, 0), 1, use_serial,
+      report
+  ));
 endfunction
 
 // The requester answers a follow-up with its CompAck
@@ -346,12 +357,7 @@ function automatic bit eviction_tracker(lookup_t l, int way, output bzd_trk_allo
     d.set = l.set;
     d.way_mask = NUM_WAYS'(1) << way;
     d.rlog = ctl.rlog;
-    if ($urandom_range(99) < 2) begin
-      d.kind = TRK_RECOVER;
-      d.region_lock = region;
-      d.pending_cores = '1;
-      d.count = PENDING_W'(NUM_CORES);
-    end else if (region) begin
+    if (region) begin
       int owner = $urandom_range(NUM_CORES - 1);
       bit [GROUP_BLOCKS-1:0] mask = bzd_region_mask(addr, ctl.rlog);
       d.kind = TRK_EVICT_REGION;
@@ -425,6 +431,10 @@ task automatic decide(lookup_t l);
     return;
   end
   e = model.expect_search[l.issue_cycle+2];
+  if ($urandom_range(999) < recover_permille) begin
+    recover_lookup(l);
+    return;
+  end
   if (l.conflict) begin
     park_lookup(l, l.conflict_wait);
     return;
@@ -465,6 +475,43 @@ task automatic decide(lookup_t l);
     allocate_lookup(l, request_tracker(l, $urandom_range(NUM_WAYS - 1)), 0, none);
   end
   finish_lookup(l);
+endtask
+
+// An uncorrectable entry of the lookup's set: recover it in slot 0 and park the request, or
+// park it alone when no tracker is free. The entry is the request's own block or region, or
+// another of the set, so the recovery often overlaps older locks.
+task automatic recover_lookup(lookup_t l);
+  bzd_trk_alloc_t d = blank_alloc();
+  int set_index = -1;
+  bit [BADDR_W-1:0] addr;
+  bzd_wait_t w;
+  if (srch.free_count < 1) begin
+    park_lookup(l, wait_on(WAIT_FREE, 0, 0, l.set));
+    return;
+  end
+  for (int i = 0; i < NUM_TEST_SETS; i++) if (test_set(i) == l.set) set_index = i;
+  addr = $urandom_range(1) ? l.req.addr :
+      block_addr(set_index, $urandom_range(regions_in_use - 1), $urandom_range(7), ctl.rlog);
+  d.kind = TRK_RECOVER;
+  d.region_lock = ($urandom_range(1) == 1) && (ctl.rlog != '0);
+  d.addr = d.region_lock ? (addr & ~((BADDR_W'(1) << ctl.rlog) - 1)) : addr;
+  d.set = l.set;
+  d.pending_cores = '1;
+  d.count = PENDING_W'(NUM_CORES);
+  w = wait_on(WAIT_TRACKER, srch.alloc_tid[0], srch.alloc_gen[0], l.set);
+  recent_alloc[1] = recent_alloc[0];
+  recent_alloc_valid[1] = recent_alloc_valid[0];
+  recent_alloc_cycle[1] = recent_alloc_cycle[0];
+  recent_alloc_cycle[0] = cycle;
+  recent_alloc[0][0] = d;
+  recent_alloc_valid[0][0] = 1;
+  recent_alloc_valid[0][1] = 0;
+  srch.alloc_valid[0] = 1'b1;
+  srch.alloc_data[0] = d;
+  broadcast(d, 0, w);
+  if (d.region_lock ? bzd_same_region(l.req.addr, d.addr, ctl.rlog) : l.req.addr == d.addr)
+    park_lookup(l, w);
+  else park_lookup(l, wait_on(WAIT_NONE, 0, 0, l.set));
 endtask
 
 task automatic allocate_lookup(lookup_t l, bzd_trk_alloc_t d0, bit evict, bzd_trk_alloc_t d1);
@@ -643,6 +690,9 @@ task automatic run_random();
   $display(
       "random: search hits block %0d region %0d retry %0d, ready entries shown ahead of older waiting ones %0d",
       model.stat_blk_hits, model.stat_reg_hits, model.stat_rq_hits, model.stat_out_of_order);
+  $display("random: %0d recoveries, %0d held behind older locks for %0d cycles, %0d BackInvs",
+           model.stat_recoveries, model.stat_recoveries_held, model.stat_held_cycles,
+           model.stat_recover_backinvs);
   directed_check(model.stat_allocs == model.stat_retires + model.stat_reset_dropped,
                  "allocations differ from retirements plus trackers cleared by the reset");
   directed_check(legit_rejected == 0, $sformatf(
@@ -668,6 +718,8 @@ task automatic run_random();
                  "no region victim acknowledgement arrived ahead of its BackInv report");
   directed_check(model.stat_early_core_rejected > 0,
                  "no block victim or recovery acknowledgement arrived ahead of its report");
+  directed_check(model.stat_recoveries_held > 0 && model.stat_recover_backinvs > 0,
+                 "no recovery was held behind an older lock and then sent its BackInvs");
   directed_check(model.stat_blk_hits > 0 && model.stat_reg_hits > 0 && model.stat_rq_hits > 0,
                  "a search result kind never hit");
 endtask

@@ -4,6 +4,7 @@ TRACKER_TB_RTL := rtl/pkg/bzd_pkg.sv rtl/lib/bzd_secded_pkg.sv $(sort $(wildcard
   $(filter-out $(wildcard rtl/lib/*_chk.sv) rtl/lib/bzd_secded_pkg.sv,$(sort $(wildcard rtl/lib/*.sv))) \
   $(sort $(wildcard rtl/if/*.sv)) \
   $(filter-out $(wildcard rtl/tracker/*_chk.sv rtl/tracker/*_pkg.sv),$(sort $(wildcard rtl/tracker/*.sv))) \
+  rtl/evict/bzd_evict_pacer.sv \
   $(sort $(wildcard rtl/lib/*_chk.sv rtl/tracker/*_chk.sv))
 
 # Directed cases, a reset, then constrained-random traffic with a reset in mid-traffic
