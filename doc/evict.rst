@@ -1,8 +1,8 @@
 Eviction
 ========
 
-``bzd_evict`` serves three stages of the lookup, paces the BackInvs of region
-victims and runs the flush walk of a mode change. Its S3, S4 and S5 logic is
+``bzd_evict`` serves three stages of the lookup, sends the BackInvs of region
+victims and recoveries and runs the flush walk of a mode change. Its S3, S4 and S5 logic is
 combinational. The pacer and the walk are the only state in the unit.
 
 Fold candidates (S3)
@@ -59,7 +59,30 @@ region           region eviction,   one InvAck per present block,    none, the p
 ================ ================== ================================ ==================
 
 A region tracker's address is the region's first block, and its pending blocks
-are the presence bits placed at the region's offset in its 16-block group. The
+are the presence bits placed at the region's offset in its 16-block group.
+
+When ``bl_recover`` is high, the lookup passes the way with an uncorrectable
+body as it was read. Its key (valid, format and tag) is good, so the address
+can be rebuilt, and its body is ignored. The unit then builds a recovery
+tracker for the first allocation slot instead of an eviction.
+
+================= ==============================================================
+Recovery field    Value
+================= ==============================================================
+kind              TRK_RECOVER
+addr              the block, or the first block of the region under the applied
+                  region size
+region_lock       1 for a region entry, 0 for a block entry
+rlog, set         the applied region size and the lookup's set
+way_mask          0, since the way is invalidated in the same decision
+requester, txn    0
+follow            none, and no CompAck is expected
+pending_cores     all 128 cores
+pending_blocks    0
+count             128
+================= ==============================================================
+
+A recovery sends no snoop at S5. Its BackInvs leave through the pacer. The
 snoop and ``bl_addr`` name the block, or the first block of a region. Every
 snoop of an eviction has ``dir_inv`` set. The unit counts no events itself,
 because the snoop port counts the invalidations as it sends them.
@@ -80,6 +103,21 @@ after the commit, and the next ones follow every N cycles, where N is the PACE
 register (0 acts as 1). Several victims share the pacer, and each keeps its own
 interval. A stall at the port delays a victim's next BackInv but never brings
 two closer than N cycles. Reset clears every entry.
+
+A recovery is captured in the same way when ``bl_commit`` and ``bl_recover`` are
+both high. Its entry keeps the tracker's address and generation, the mask (the
+block's bit, or every block of the region) and the next core, which starts at
+0. The entry is eligible in every cycle in which the tracker unit's hold for
+that tracker (``rcv.hold``) is clear. Each time it is picked it offers one
+BackInv to its next core, with the whole mask and ``dir_inv`` set, and moves to
+the following core. After core 127 the entry is empty. A recovery is not paced
+by the PACE register and stays eligible while its previous BackInv is on offer,
+so with the port free and no other entry eligible its 128 BackInvs leave on
+128 consecutive cycles. With no older lock on its blocks, the first is on
+snoop out three cycles after the commit. The round-robin pick shares the port
+between recoveries and paced region victims. The hold is set from the cycle
+after the commit, so the pacer never offers a recovery's BackInv before the
+tracker unit has compared its lock with the older trackers.
 
 The owner's answer for a block counts only once that block's BackInv has left
 on snoop out. The snoop port reports each BackInv to the trackers, which keep
@@ -139,10 +177,16 @@ fold               only into an unlocked, untouched target other than the
                    victim, and always when that is allowed
 eviction tracker   kind, lock grain, pending targets and count match the
                    victim, and a region victim sends no snoop at S5
-pacer              every BackInv has one mask bit inside the captured blocks,
-                   no block is sent twice, the owner, generation and address
-                   are the captured ones, the interval holds, and an entry is
-                   free when a region victim is committed into it
+recovery tracker   every field as in the recovery table above, no snoop at S5,
+                   and an aligned address for a region entry
+pacer              every region victim BackInv has one mask bit inside the
+                   captured blocks, no block is sent twice, the owner,
+                   generation and address are the captured ones, the interval
+                   holds, and an entry is free when a victim or recovery is
+                   committed into it
+recovery BackInvs  one target core, each core at most once, the captured mask,
+                   address and generation, and a new offer only when the hold
+                   of its tracker was clear in the cycle before
 ================== ============================================================
 
 ``bzd_evict_flush_chk`` is bound to ``bzd_evict_flush``. It records every set

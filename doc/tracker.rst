@@ -11,8 +11,8 @@ the retry entries that wait for it.
 
 The unit is split into the pool (``bzd_tracker_pool``), the screen
 (``bzd_tracker_screen``), the follow-up senders (``bzd_tracker_follow``), the
-lock search (``bzd_tracker_search``) and the queue (``bzd_retry_queue``). All
-tracker state is in flip-flops.
+lock search (``bzd_tracker_search``), the recovery hold (``bzd_tracker_hold``)
+and the queue (``bzd_retry_queue``). All tracker state is in flip-flops.
 
 Tracker fields
 --------------
@@ -57,6 +57,9 @@ as the pipeline notes describe.
 A tracker allocated with a count of zero and a ReadSend or GrantM follow-up
 owes that follow-up at once.
 
+A recovery is allocated in slot 0 alone, with slot 1 unused. It takes its lock
+whatever other trackers hold on its blocks, as the next section describes.
+
 Lock search
 -----------
 
@@ -79,10 +82,40 @@ rq_hit       A retry entry older than the lookup holds the key's block or region
              entry is ready or in flight.
 ============ ==================================================================================
 
-No two active trackers without a region lock hold one block. Several region
-victims of one region, one per owner, can be active together, and
-``reg_wait`` then names the lowest-numbered of them. The lookup waits on that
-one and finds the next when it retries.
+Several trackers can hold one block or region at once: region victims of one
+region, one per owner, and a recovery beside the older trackers that it waits
+for. ``blk_wait`` and ``reg_wait`` then name the lowest-numbered of them. The
+lookup waits on that one and finds the next when it retries. Apart from
+recoveries, no two active trackers without a region lock hold one block.
+
+Recovery hold
+-------------
+
+A recovery locks its block, or every block of its region, from its decision
+on, even where older trackers hold locks on those blocks (a request still
+using the way, a victim, or an older recovery). Its BackInvs must not overtake
+the grants, snoops and BackInvs of those trackers, so the unit holds each
+recovery until every tracker that was active at its allocation and locks one
+of its blocks has retired. Block locks count for their block and region locks
+for every block of their region under their own region size.
+
+``bzd_tracker_hold`` registers the lock of a recovery allocated in slot 0 and,
+in the next cycle, compares it with every other active tracker. All of those
+are older than the recovery, because an allocation of that cycle becomes
+active only a cycle later, so one comparator row serves every allocation. The
+matches are stored as a 64-bit wait set for the recovery's tracker. Each cycle
+the set drops the trackers that are no longer active, and it never gains one.
+A retired id thus leaves the set before a new use of it can become active.
+
+``rcv.hold`` has one bit per tracker. It is high in the cycle after the
+recovery's allocation and then while its wait set is not empty, and it falls
+in the second cycle after the last tracker of the set retires. The eviction
+unit's pacer reads it and sends no BackInv of that recovery while it is high.
+Trackers allocated after the recovery never enter its wait set. Requests for
+its blocks park on its lock through the search and the S5 lock broadcast, and
+a victim taken later in the set (for example another owner's region entry of
+the same region) does not hold it back. The wait sets add 64 times 64
+flip-flops to the unit.
 
 Acknowledgement screening
 -------------------------
@@ -212,7 +245,10 @@ cycle, and the entry starts ready when:
 * the condition is WAIT_NONE.
 
 A tracker that retires in the cycle of the park is still active, so the entry
-starts waiting and the retirement broadcast wakes it in the next cycle.
+starts waiting and the retirement broadcast wakes it in the next cycle. A
+tracker allocated in the cycle of the park counts as active too, so a request
+that parks behind the recovery that its own lookup starts waits for that
+recovery to retire.
 
 A retirement broadcast readies every waiting entry that waits on that tracker
 and generation, on its set, or for free trackers. ``srch.rq_valid`` presents
@@ -233,7 +269,13 @@ Checkers
 ``bzd_retry_queue``. They assert the following.
 
 * No two active trackers without a region lock hold one block, and two active
-  region locks overlap only when both are region victims of different owners.
+  region locks overlap only when both are region victims of different owners,
+  unless one of them is a recovery that is younger than the other or the other
+  is a region victim. A recovery is allocated in slot 0 with slot 1 unused.
+* A recovery's hold is high while any older tracker whose lock shares a block
+  with it is active, and high in any other cycle only when it was allocated in
+  the cycle before or such a tracker was active in the cycle before. Ages are
+  kept in the checker as a 64 by 64 matrix.
 * An allocation takes only inactive ids, slot 1 only with slot 0, and never more
   trackers than are free. Its count equals the population of its pending bitmap.
 * For every active tracker, the count equals the population of the pending

@@ -142,7 +142,7 @@ task automatic case_recovery_sizes();
       s5_alloc(recover_alloc_of(addr, region, 3'(rlog), test_set(2)), tid, gen);
       alloc_cycle = cycle;
       expect_backinvs(tid, gen, from, addr, mask, 400, first_cycle, last_cycle);
-      directed_check(first_cycle - alloc_cycle <= 5, $sformatf(
+      directed_check(first_cycle - alloc_cycle == 3, $sformatf(
                      "%s: first BackInv %0d cycles after the allocation", what,
                      first_cycle - alloc_cycle));
       directed_check(last_cycle - first_cycle == NUM_CORES - 1, $sformatf(
