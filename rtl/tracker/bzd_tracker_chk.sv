@@ -111,25 +111,17 @@ module bzd_tracker_chk
   always_comb begin
     block_clash  = 1'b0;
     region_clash = 1'b0;
-    for (int j = 0; j < NUM_TRACKERS; j++) begin
-      blocked[j] = 1'b0;
-      for (int i = 0; i < NUM_TRACKERS; i++) begin
-        if (i != j && active[i] && active[j] && older[j][i] && locks_overlap(
-                trk[i].addr, trk[i].region_lock, trk[i].rlog, trk[j].addr, trk[j].region_lock,
-                trk[j].rlog
-            )) begin
-          blocked[j] = 1'b1;
-        end
-      end
-    end
+    blocked      = '0;
     for (int i = 0; i < NUM_TRACKERS; i++) begin
       for (int j = i + 1; j < NUM_TRACKERS; j++) begin
-        if (active[i] && active[j] && (trk[i].region_lock == trk[j].region_lock) &&
-            locks_overlap(
+        if (active[i] && active[j] && locks_overlap(
                 trk[i].addr, trk[i].region_lock, trk[i].rlog, trk[j].addr, trk[j].region_lock,
                 trk[j].rlog
             )) begin
-          if (!(trk[i].kind == TRK_EVICT_REGION && trk[j].kind == TRK_EVICT_REGION &&
+          if (older[j][i]) blocked[j] = 1'b1;
+          if (older[i][j]) blocked[i] = 1'b1;
+          if ((trk[i].region_lock == trk[j].region_lock) &&
+              !(trk[i].kind == TRK_EVICT_REGION && trk[j].kind == TRK_EVICT_REGION &&
                 trk[i].requester != trk[j].requester) &&
               !(trk[j].kind == TRK_RECOVER && older[j][i]) &&
               !(trk[i].kind == TRK_RECOVER && older[i][j]) &&
