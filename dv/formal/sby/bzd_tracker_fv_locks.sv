@@ -1,24 +1,20 @@
-// Lock exclusion and recovery hold properties
+// Lock exclusion properties
 
 module bzd_tracker_fv_locks
   import bzd_pkg::*;
   import bzd_tracker_pkg::*;
   import bzd_tracker_fv_pkg::*;
 (
-    input logic                              clk,
     input logic                              rst_n,
     input logic           [       TRK_W-1:0] tracker_x,
     input logic           [     BADDR_W-1:0] block_x,
     input logic           [      CORE_W-1:0] core_x,
     input bzd_fv_stage_t                     s5,
-    input logic                              do_alloc,
     input logic                              do_request,
     input logic                              do_evict,
     input bzd_trk_alloc_t                    alloc_evict,
-    input logic           [       TRK_W-1:0] alloc_tid  [           2],
     input logic           [NUM_TRACKERS-1:0] active,
     input logic           [NUM_TRACKERS-1:0] retirable,
-    input logic           [NUM_TRACKERS-1:0] hold,
     input logic           [NUM_TRACKERS-1:0] younger_x,
     input bzd_trk_alloc_t                    trk        [NUM_TRACKERS]
 );
@@ -28,12 +24,9 @@ module bzd_tracker_fv_locks
   logic [NUM_TRACKERS-1:0] region_holders;
   logic [NUM_TRACKERS-1:0] victim_holders;
   logic [NUM_TRACKERS-1:0] owner_holders;
-  logic [NUM_TRACKERS-1:0] blockers;
   logic [NUM_TRACKERS-1:0] younger_requests;
   logic                    victim_covers;
   logic                    recovery_x;
-  logic                    blocked_last;
-  logic                    taken_last;
 
   // Region of 2^rlog blocks that contains the chosen block, never wider than a 16-block group
   function automatic logic contains(input logic [BADDR_W-1:0] addr, input logic [RLOG_W-1:0] rlog);
@@ -51,7 +44,7 @@ module bzd_tracker_fv_locks
   endfunction
 
   // Find the block locks on the chosen block and the region locks that contain it, by kind,
-  // and the locks that share a block with the chosen tracker's
+  // and the younger requests that share a block with the chosen recovery
   assign recovery_x = active[tracker_x] && trk[tracker_x].kind == TRK_RECOVER;
 
   for (genvar i = 0; i < NUM_TRACKERS; i++) begin : gen_holder
@@ -62,8 +55,6 @@ module bzd_tracker_fv_locks
     );
     assign victim_holders[i] = region_holders[i] && trk[i].kind == TRK_EVICT_REGION;
     assign owner_holders[i] = victim_holders[i] && trk[i].requester == core_x;
-    assign blockers[i] = recovery_x && active[i] && TRK_W'(i) != tracker_x && !younger_x[i] &&
-        share(trk[i], trk[tracker_x]);
     assign younger_requests[i] = recovery_x && active[i] && younger_x[i] &&
         trk[i].kind == TRK_REQ && share(trk[i], trk[tracker_x]);
   end
@@ -88,27 +79,13 @@ module bzd_tracker_fv_locks
     end
   end
 
-  // Remember whether the chosen recovery was just allocated or blocked last cycle
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      blocked_last <= 1'b0;
-      taken_last   <= 1'b0;
-    end else begin
-      blocked_last <= blockers != '0;
-      taken_last   <= (do_alloc && alloc_tid[0] == tracker_x) || (do_evict && alloc_tid[1] == tracker_x);
-    end
-  end
-
   // Prove exclusion apart from recoveries: one block lock per block, and region victims of one
-  // owner apart. A recovery may lock blocks that older trackers lock, but it is held while any
-  // of them is active and released in the cycle after the last one retires, and no younger
-  // request locks its blocks.
+  // owner apart. A recovery may lock blocks that older trackers lock, but no younger request
+  // locks its blocks.
   always_comb begin
     if (rst_n) begin
       assert ((block_holders & (block_holders - 1'b1)) == '0);
       assert ((owner_holders & (owner_holders - 1'b1)) == '0);
-      if (blockers != '0) assert (hold[tracker_x]);
-      if (recovery_x && hold[tracker_x]) assert (taken_last || blocked_last);
       assert (younger_requests == '0);
     end
   end

@@ -12,7 +12,7 @@ FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc bitwuzla perl timeout
 FORMAL_RTL := $(filter-out %_chk.sv,$(wildcard rtl/tracker/*.sv))
 
 # Proofs on the unchanged unit, each a task of the .sby file
-FORMAL_PROOFS := locks count ack retry progress
+FORMAL_PROOFS := locks hold count ack retry progress
 
 # Planted faults: the file, the line as written, the faulty line and the task that must fail
 # (the fault's own name when not given). Each is applied to a copy of the unit.
@@ -33,9 +33,8 @@ FAULT_ack_sent_FROM := assign core_gated = (trk[t].kind == TRK_EVICT_BLOCK) || (
 FAULT_ack_sent_TO := assign core_gated = (trk[t].kind == TRK_EVICT_BLOCK);
 FAULT_ack_sent_TASK := ack_bmc
 FAULT_hold_FILE := bzd_tracker_hold.sv
-FAULT_hold_FROM := assign care = trk[i].region_lock ? bzd_region_care(trk[i].rlog) : '1;
-FAULT_hold_TO := assign care = '1;
-FAULT_hold_TASK := locks
+FAULT_hold_FROM := bzd_region_hit(trk[i].addr, fresh_addr, care & fresh_care);
+FAULT_hold_TO := bzd_region_hit(trk[i].addr, fresh_addr, fresh_care);
 FAULT_retry_FILE := bzd_retry_queue.sv
 FAULT_retry_FROM := older[e] <= used;
 FAULT_retry_TO := older[e] <= ~used;
