@@ -1,11 +1,11 @@
 [tasks]
-locks locks_props queue_cut retire_cut hold_cut bounded
+locks locks_props queue_cut retire_cut bounded
 hold hold_props queue_cut search_cut retire_cut bounded
-count count_props queue_cut search_cut hold_cut bounded
-ack ack_props queue_cut search_cut hold_cut
-retry retry_props pool_cut hold_cut bounded
-progress progress_props retire_cut hold_cut bounded
-ack_bmc ack_props queue_cut search_cut hold_cut bounded
+count count_props queue_cut search_cut bounded
+ack ack_props queue_cut search_cut
+retry retry_props pool_cut bounded
+progress progress_props retire_cut bounded
+ack_bmc ack_props queue_cut search_cut bounded
 
 [options]
 bounded: mode bmc
@@ -32,12 +32,10 @@ hold_props: read_slang --top bzd_tracker_fv -f bzd_tracker_fv.f bzd_tracker_fv_h
 prep -top bzd_tracker_fv
 queue_cut: select -assert-count 5 w:u_dut.u_retry_queue.rq_valid w:u_dut.u_retry_queue.rq_id w:u_dut.u_retry_queue.rq_req w:u_dut.u_retry_queue.rq_free w:u_dut.u_retry_queue.rq_empty
 search_cut: select -assert-count 2 w:u_dut.u_search.blk_hit w:u_dut.u_search.reg_hit
-hold_cut: select -assert-count 1 w:u_dut.u_hold.hold
 pool_cut: select -assert-count 8 w:u_dut.u_pool.active w:u_dut.u_pool.gen w:u_dut.u_pool.trk w:u_dut.u_pool.free_count w:u_dut.u_pool.ret_valid w:u_dut.u_pool.ret_tid w:u_dut.u_pool.ret_gen w:u_dut.u_pool.ret_set
 queue_cut: cutpoint w:u_dut.u_retry_queue.rq_valid w:u_dut.u_retry_queue.rq_id w:u_dut.u_retry_queue.rq_req w:u_dut.u_retry_queue.rq_free w:u_dut.u_retry_queue.rq_empty
 search_cut: cutpoint w:u_dut.u_search.blk_hit w:u_dut.u_search.reg_hit
 retire_cut: cutpoint w:u_dut.u_pool.retire_candidates
-hold_cut: cutpoint w:u_dut.u_hold.hold
 pool_cut: cutpoint w:u_dut.u_pool.active w:u_dut.u_pool.gen w:u_dut.u_pool.trk w:u_dut.u_pool.free_count
 pool_cut: cutpoint w:u_dut.u_pool.ret_valid w:u_dut.u_pool.ret_tid w:u_dut.u_pool.ret_gen w:u_dut.u_pool.ret_set
 pool_cut: cutpoint w:u_dut.u_search.blk_hit w:u_dut.u_search.reg_hit
