@@ -11,6 +11,8 @@ module bzd_tracker_fv_locks
     input logic           [      CORE_W-1:0] core_x,
     input bzd_fv_stage_t                     s5,
     input logic                              do_request,
+    input logic                              do_recover,
+    input bzd_trk_alloc_t                    alloc_req,
     input logic                              do_evict,
     input bzd_trk_alloc_t                    alloc_evict,
     input logic           [NUM_TRACKERS-1:0] active,
@@ -77,6 +79,13 @@ module bzd_tracker_fv_locks
       end
       if (do_request && !alloc_evict.region_lock) assume (alloc_evict.addr != s5.req.addr);
     end
+  end
+
+  // Start only recoveries that lock the chosen block. Others cannot change which trackers lock
+  // it, and leaving their address free put the proof out of the solver's reach.
+  always_comb begin
+    if (do_recover) assume (alloc_req.region_lock ? contains(alloc_req.addr, alloc_req.rlog) :
+                            alloc_req.addr == block_x);
   end
 
   // Prove exclusion apart from recoveries: one block lock per block, and region victims of one
