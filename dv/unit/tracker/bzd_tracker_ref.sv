@@ -32,10 +32,6 @@ package bzd_tracker_ref_pkg;
     int done_cycle;
     int alloc_cycle;
     int serial;
-    int blocker_id[$];
-    int blocker_serial[$];
-    int release_cycle;
-    bit [NUM_CORES-1:0] backinv_cores;
   } tracker_t;
 
   typedef struct {
@@ -130,6 +126,13 @@ package bzd_tracker_ref_pkg;
 
   class bzd_tracker_ref;
     tracker_t trk[NUM_TRACKERS];
+
+    // Recoveries: the older trackers that each waits for (id and use), the cycle its last one
+    // retired, and the cores that its BackInvs reached
+    bit [NUM_TRACKERS-1:0] blocker_mask[NUM_TRACKERS];
+    int blocker_serial[NUM_TRACKERS][NUM_TRACKERS];
+    int release_cycle[NUM_TRACKERS];
+    bit [NUM_CORES-1:0] backinv_cores[NUM_TRACKERS];
     retry_t rq[$];
     search_t expect_search[int];
     reject_t reject_log[$];
@@ -254,9 +257,10 @@ package bzd_tracker_ref_pkg;
 
     // A recovery waits for the trackers that locked one of its blocks before it
     function bit recovery_blocked(int id);
-      foreach (trk[id].blocker_id[k]) begin
-        int other = trk[id].blocker_id[k];
-        if (trk[other].active && trk[other].serial == trk[id].blocker_serial[k]) return 1;
+      for (int other = 0; other < NUM_TRACKERS; other++) begin
+        if (blocker_mask[id][other] && trk[other].active &&
+            trk[other].serial == blocker_serial[id][other])
+          return 1;
       end
       return 0;
     endfunction
@@ -740,9 +744,9 @@ package bzd_tracker_ref_pkg;
       foreach (retiring[i]) if (retiring[i]) wake(c, i);
       foreach (retiring[i]) if (retiring[i]) trk[i].active = 0;
       foreach (trk[i]) begin
-        if (trk[i].active && trk[i].data.kind == TRK_RECOVER && trk[i].release_cycle == NEVER &&
+        if (trk[i].active && trk[i].data.kind == TRK_RECOVER && release_cycle[i] == NEVER &&
             !recovery_blocked(i))
-          trk[i].release_cycle = c;
+          release_cycle[i] = c;
       end
 
       // Apply the allocations, slot 0 before slot 1
@@ -810,18 +814,17 @@ package bzd_tracker_ref_pkg;
       trk[id].done_cycle = -1;
       trk[id].alloc_cycle = c;
       trk[id].serial = serial++;
-      trk[id].blocker_id.delete();
-      trk[id].blocker_serial.delete();
-      trk[id].backinv_cores = '0;
-      trk[id].release_cycle = NEVER;
+      blocker_mask[id] = '0;
+      backinv_cores[id] = '0;
+      release_cycle[id] = NEVER;
       if (data.kind == TRK_RECOVER) begin
-        foreach (trk[i]) begin
+        for (int i = 0; i < NUM_TRACKERS; i++) begin
           if (i != id && trk[i].active && locks_share(trk[i].data, data)) begin
-            trk[id].blocker_id.push_back(i);
-            trk[id].blocker_serial.push_back(trk[i].serial);
+            blocker_mask[id][i] = 1'b1;
+            blocker_serial[id][i] = trk[i].serial;
           end
         end
-        if (trk[id].blocker_id.size() == 0) trk[id].release_cycle = c;
+        if (blocker_mask[id] == '0) release_cycle[id] = c;
         else stat_recoveries_held++;
         stat_recoveries++;
       end
@@ -950,11 +953,11 @@ package bzd_tracker_ref_pkg;
         if (recovery_blocked(i)) begin
           check(s.hold[i], c, $sformatf("recovery %0d not held while an older lock is active", i));
           stat_held_cycles++;
-        end else if (c >= trk[i].release_cycle + HOLD_MAX) begin
+        end else if (c >= release_cycle[i] + HOLD_MAX) begin
           check(!s.hold[i], c, $sformatf(
                 "recovery %0d still held %0d cycles after its last older lock retired",
                 i,
-                c - trk[i].release_cycle
+                c - release_cycle[i]
                 ));
         end
       end
@@ -987,9 +990,9 @@ package bzd_tracker_ref_pkg;
             trk[id].data.addr,
             mask
             ));
-      check((s.pace_msg.targets & trk[id].backinv_cores) == '0, c, $sformatf(
+      check((s.pace_msg.targets & backinv_cores[id]) == '0, c, $sformatf(
             "recovery %0d sends a second BackInv to a core", id));
-      trk[id].backinv_cores |= s.pace_msg.targets;
+      backinv_cores[id] |= s.pace_msg.targets;
       stat_recover_backinvs++;
     endfunction
 
