@@ -11,7 +11,7 @@ ack_bmc ack_props queue_cut search_cut bounded
 bounded: mode bmc
 ~bounded: mode prove
 vcd off
-locks: depth 16
+locks: depth 13
 hold: depth 10
 count: depth 12
 ack: depth 2

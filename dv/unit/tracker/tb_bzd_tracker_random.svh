@@ -431,7 +431,7 @@ task automatic decide(lookup_t l);
     return;
   end
   e = model.expect_search[l.issue_cycle+2];
-  if ($urandom_range(999) < recover_permille) begin
+  if (recover_permille > 0 && $urandom_range(999) < recover_permille) begin
     recover_lookup(l);
     return;
   end
@@ -647,7 +647,9 @@ task automatic run_random();
   regions_in_use = 4;
   run_phase("after reset", cycles / 8);
 
-  // One hot set with most requests needing a way
+  // One hot set with most requests needing a way. Recoveries stay off here, since their long
+  // use of trackers leaves too few parks for free trackers at the head of the queue.
+  recover_permille = 0;
   hot_set_percent = 90;
   need_way_percent = 80;
   regions_in_use = 16;
@@ -661,6 +663,7 @@ task automatic run_random();
   ack_delay_max = 40;
   hostile_percent = 3;
   ready_percent = 30;
+  recover_permille = 4;
   run_phase("hostile", cycles / 4);
   ready_percent = 90;
   drain(20000);
