@@ -667,6 +667,17 @@ task automatic run_random();
   run_phase("hostile", cycles / 4);
   ready_percent = 90;
   drain(20000);
+
+  // From an empty pool, hold every tracker long enough that parks for free trackers reach the
+  // head of the queue
+  random_issue = 1;
+  recover_permille = 0;
+  hostile_percent = 0;
+  ack_delay_min = 150;
+  ack_delay_max = 300;
+  need_way_percent = 50;
+  run_phase("tracker pressure", cycles / 8);
+  drain(20000);
   random_running = 0;
 
   // Report what the run covered
