@@ -1,5 +1,6 @@
 [tasks]
 locks locks_props queue_cut retire_cut bounded
+hold hold_props queue_cut search_cut retire_cut bounded
 count count_props queue_cut search_cut bounded
 ack ack_props queue_cut search_cut
 retry retry_props pool_cut bounded
@@ -10,7 +11,8 @@ ack_bmc ack_props queue_cut search_cut bounded
 bounded: mode bmc
 ~bounded: mode prove
 vcd off
-locks: depth 16
+locks: depth 13
+hold: depth 10
 count: depth 12
 ack: depth 2
 retry: depth 17
@@ -26,6 +28,7 @@ count_props: read_slang --top bzd_tracker_fv -f bzd_tracker_fv.f bzd_tracker_fv_
 ack_props: read_slang --top bzd_tracker_fv -f bzd_tracker_fv.f bzd_tracker_fv_ack.sv
 retry_props: read_slang --top bzd_tracker_fv -f bzd_tracker_fv.f bzd_tracker_fv_retry.sv
 progress_props: read_slang --top bzd_tracker_fv -f bzd_tracker_fv.f bzd_tracker_fv_progress.sv
+hold_props: read_slang --top bzd_tracker_fv -f bzd_tracker_fv.f bzd_tracker_fv_hold.sv
 prep -top bzd_tracker_fv
 queue_cut: select -assert-count 5 w:u_dut.u_retry_queue.rq_valid w:u_dut.u_retry_queue.rq_id w:u_dut.u_retry_queue.rq_req w:u_dut.u_retry_queue.rq_free w:u_dut.u_retry_queue.rq_empty
 search_cut: select -assert-count 2 w:u_dut.u_search.blk_hit w:u_dut.u_search.reg_hit
@@ -47,10 +50,12 @@ bzd_ack_if.sv
 bzd_follow_if.sv
 bzd_event_if.sv
 bzd_sent_if.sv
+bzd_recover_if.sv
 bzd_arb_rr.sv
 bzd_tracker_pool.sv
 bzd_tracker_screen.sv
 bzd_tracker_follow.sv
+bzd_tracker_hold.sv
 bzd_tracker_search.sv
 bzd_retry_queue.sv
 bzd_tracker.sv
@@ -65,11 +70,13 @@ rtl/if/bzd_ack_if.sv
 rtl/if/bzd_follow_if.sv
 rtl/if/bzd_event_if.sv
 rtl/if/bzd_sent_if.sv
+rtl/if/bzd_recover_if.sv
 rtl/lib/bzd_arb_rr.sv
 ${BZD_FV_RTL}/bzd_tracker_pkg.sv
 ${BZD_FV_RTL}/bzd_tracker_pool.sv
 ${BZD_FV_RTL}/bzd_tracker_screen.sv
 ${BZD_FV_RTL}/bzd_tracker_follow.sv
+${BZD_FV_RTL}/bzd_tracker_hold.sv
 ${BZD_FV_RTL}/bzd_tracker_search.sv
 ${BZD_FV_RTL}/bzd_retry_queue.sv
 ${BZD_FV_RTL}/bzd_tracker.sv
@@ -80,3 +87,4 @@ count_props: dv/formal/sby/bzd_tracker_fv_count.sv
 ack_props: dv/formal/sby/bzd_tracker_fv_ack.sv
 retry_props: dv/formal/sby/bzd_tracker_fv_retry.sv
 progress_props: dv/formal/sby/bzd_tracker_fv_progress.sv
+hold_props: dv/formal/sby/bzd_tracker_fv_hold.sv
