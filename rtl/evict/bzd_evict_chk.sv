@@ -54,6 +54,8 @@ module bzd_evict_chk
 );
 
   localparam int unsigned SINCE_W = PACE_W + 1;
+  localparam int unsigned AGE_W = 10;
+  localparam int unsigned RECOVER_DELAY = 512;
 
   logic [NUM_WAYS-1:0] eligible;
   logic [NUM_WAYS-1:0] below_way;
@@ -87,6 +89,7 @@ module bzd_evict_chk
   logic [CORE_W-1:0] captured_owner[NUM_TRACKERS];
   logic [BADDR_W-1:0] captured_addr[NUM_TRACKERS];
   logic [SINCE_W-1:0] since[NUM_TRACKERS];
+  logic [AGE_W-1:0] recover_age[NUM_TRACKERS];
   logic [SINCE_W-1:0] required[NUM_TRACKERS];
   logic [NUM_TRACKERS-1:0] recovering;
   logic [NUM_TRACKERS-1:0] hold_last;
@@ -260,6 +263,14 @@ module bzd_evict_chk
     end
   end
 
+  // Age of each recovery from its decision, saturating
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      if (recover_commit && bl_tid == TRK_W'(t)) recover_age[t] <= '0;
+      else if (recover_age[t] != '1) recover_age[t] <= recover_age[t] + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (region_commit || recover_commit) begin
       captured_gen[bl_tid]   <= bl_gen;
@@ -297,6 +308,9 @@ module bzd_evict_chk
   a_recover_core_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       pace_transfer && pace_recover |-> (pace_msg.targets & cores_sent[pace_tid]) == '0);
+  a_recover_delay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pace_valid && pace_recover |-> recover_age[pace_tid] >= AGE_W'(RECOVER_DELAY - 1));
   a_recover_after_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       pace_valid && pace_recover && !pace_waited |-> !hold_last[pace_tid]);

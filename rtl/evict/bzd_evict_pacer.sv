@@ -22,10 +22,15 @@ module bzd_evict_pacer
     bzd_msg_if.source pace
 );
 
+  // Epochs of 512 cycles for the recovery delay
+  localparam int unsigned EPOCH_W = 9;
+  localparam int unsigned RECOVER_WAIT_W = 2;
+
   // Victim table, one entry per tracker. A region victim keeps the blocks it has still to
   // send. A recovery keeps its mask, which every core receives whole, and its next core.
   logic [GROUP_BLOCKS-1:0] blocks[NUM_TRACKERS];
   logic [NUM_TRACKERS-1:0] recover;
+  logic [RECOVER_WAIT_W-1:0] recover_wait[NUM_TRACKERS];
   logic [NUM_TRACKERS-1:0] busy;
   logic [PACE_W-1:0] wait_cycles[NUM_TRACKERS];
   logic [GEN_W-1:0] entry_gen[NUM_TRACKERS];
@@ -55,6 +60,10 @@ module bzd_evict_pacer
   logic [GROUP_BLOCKS-1:0] pick_bit;
   logic last_core;
 
+  // Recovery delay epochs
+  logic [EPOCH_W-1:0] epoch;
+  logic epoch_end;
+
   assign transfer = offer_valid && pace.ready;
 
   // Reload two short because the offer register adds a cycle. At an interval of 1 an
@@ -63,11 +72,21 @@ module bzd_evict_pacer
   assign back_to_back = (interval <= PACE_W'(1));
   assign reload = back_to_back ? '0 : interval - PACE_W'(2);
 
+  // Count epochs for the recovery delay. A recovery starts two epoch ends short, so its
+  // first BackInv leaves at least one whole epoch of 512 cycles after its decision, which
+  // lets every PutAck decided before it reach its core first.
+  always_ff @(posedge clk) begin
+    if (!rst_n) epoch <= '0;
+    else epoch <= epoch + 1'b1;
+  end
+
+  assign epoch_end = (epoch == '1);
+
   // Entries that may offer their next BackInv. A recovery is not paced and stays eligible
   // while its previous BackInv is on offer, so it can send one per cycle.
   always_comb begin
     for (int t = 0; t < NUM_TRACKERS; t++) begin
-      if (recover[t]) eligible[t] = !hold[t];
+      if (recover[t]) eligible[t] = !hold[t] && (recover_wait[t] == '0);
       else eligible[t] = (blocks[t] != '0) && (wait_cycles[t] == '0) && (!busy[t] || back_to_back);
     end
   end
@@ -113,12 +132,14 @@ module bzd_evict_pacer
         blocks[t] <= '0;
         wait_cycles[t] <= '0;
         entry_core[t] <= '0;
+        recover_wait[t] <= '0;
       end
       recover <= '0;
       busy <= '0;
     end else begin
       for (int t = 0; t < NUM_TRACKERS; t++) begin
         if (wait_cycles[t] != '0) wait_cycles[t] <= wait_cycles[t] - 1'b1;
+        if (epoch_end && recover_wait[t] != '0) recover_wait[t] <= recover_wait[t] - 1'b1;
       end
       if (transfer) begin
         busy[offer_tid] <= 1'b0;
@@ -137,6 +158,7 @@ module bzd_evict_pacer
       if (capture_valid) begin
         blocks[capture_tid] <= capture_blocks;
         recover[capture_tid] <= capture_recover;
+        recover_wait[capture_tid] <= RECOVER_WAIT_W'(2);
         entry_core[capture_tid] <= capture_recover ? '0 : capture_owner;
         wait_cycles[capture_tid] <= '0;
         busy[capture_tid] <= 1'b0;
