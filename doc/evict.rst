@@ -108,13 +108,17 @@ A recovery is captured in the same way when ``bl_commit`` and ``bl_recover`` are
 both high. Its entry keeps the tracker's address and generation, the mask (the
 block's bit, or every block of the region) and the next core, which starts at
 0. The entry is eligible in every cycle in which the tracker unit's hold for
-that tracker (``rcv.hold``) is clear. Each time it is picked it offers one
+that tracker (``rcv.hold``) is clear and its delay has run out. The delay
+counts two ends of a free-running epoch of 512 cycles from the commit, so it
+lasts 513 to 1,024 cycles. It keeps every recovery BackInv at least 512 cycles
+behind the recovery's decision, which is the time that the specification gives
+a PutAck to reach its core. Each time it is picked it offers one
 BackInv to its next core, with the whole mask and ``dir_inv`` set, and moves to
 the following core. After core 127 the entry is empty. A recovery is not paced
 by the PACE register and stays eligible while its previous BackInv is on offer,
 so with the port free and no other entry eligible its 128 BackInvs leave on
 128 consecutive cycles. With no older lock on its blocks, the first is on
-snoop out three cycles after the commit. The round-robin pick shares the port
+snoop out two cycles after the delay has run out. The round-robin pick shares the port
 between recoveries and paced region victims. The hold is set from the cycle
 after the commit, so the pacer never offers a recovery's BackInv before the
 tracker unit has compared its lock with the older trackers.
@@ -185,8 +189,9 @@ pacer              every region victim BackInv has one mask bit inside the
                    holds, and an entry is free when a victim or recovery is
                    committed into it
 recovery BackInvs  one target core, each core at most once, the captured mask,
-                   address and generation, and a new offer only when the hold
-                   of its tracker was clear in the cycle before
+                   address and generation, a new offer only when the hold
+                   of its tracker was clear in the cycle before, and no offer
+                   sooner than 511 cycles after the commit
 ================== ============================================================
 
 ``bzd_evict_flush_chk`` is bound to ``bzd_evict_flush``. It records every set
