@@ -77,7 +77,8 @@ First review
      - critical
      - BackInv carries a block mask, and each core writes back every dirty block
        of the mask before its single InvAck.
-     - Not built yet: recovery is listed as a known issue.
+     - ``top_ecc_recovery`` (full dirty 16-block region), ``tracker_unit``
+       (127 InvAcks keep the recovery, the 128th retires it)
    * - R8
      - A 5-flit Write on the LLC port delayed a ReadSend to 11 cycles.
      - major
@@ -177,8 +178,9 @@ Second review
      - The recovery tracker locks the region at once and sends its BackInvs
        only after every older tracker on a block of the region has retired
        (doc/interface.rst, "Uncorrectable errors").
-     - Not built yet: recovery is a known issue. The rule is in the
-       specification and the case is in the test plan.
+     - ``top_ecc_recovery`` (recovery beside a grant in flight, error on a
+       locked entry), ``tracker_unit`` (hold behind older locks), ``make
+       formal`` (``hold``)
    * - D5
      - A late duplicate CompAck matched the next use of a tracker, and an InvAck
        from a core never snooped cleared a region victim's block.
@@ -193,8 +195,8 @@ Second review
      - critical
      - Each way holds two copies of the key codeword, and the readable copy
        names the entry for recovery.
-     - The second copy is built and read (doc/array.rst). Recovery and its
-       top-level test are not built yet.
+     - ``top_ecc`` (two bits in key copy A, found through copy B),
+       ``top_ecc_recovery`` (both copies lost, logged as uncontained)
 
 Tracker credits at issue
 ------------------------
@@ -246,8 +248,8 @@ with its reason.
        no credit.
      - ``top_modes``, ``top_races16`` and the mode suites (flush steps claim
        their tracker by ``lkp_credit_spare``, checked by the lookup checker's
-       credit assertions). Recovery is not built yet, and the rule for it is in
-       the pipeline notes.
+       credit assertions), ``lookup_unit`` (a recovery with no spare tracker
+       parks without writing).
    * - C4
      - With the credit released at S4, a credit was counted twice in the S5
        cycle, and a later request found no free id at S5.
@@ -482,10 +484,9 @@ buffer"). The change was reviewed from the documents alone, like the plan.
        corrected way and the invalidation of an uncorrectable way in the same
        set, the record would need five lanes.
      - minor
-     - Recovery is not built, and no record writes an uncorrectable way today.
-       When it is built, a lookup that finds an uncorrectable way only
-       invalidates it, allocates the recovery tracker and parks its request
-       (lookup pipeline notes, section "Limits").
+     - A lookup that recovers a lost body decides nothing else, and one that
+       invalidates a lost key writes back no corrected way, so a record holds
+       at most four ways (lookup pipeline notes, "Uncorrectable ways").
      - commit checker (a record fits four lanes), buffer checker
    * - W6
      - The hazard list, the ``arr.wb_free`` row and the description of the
@@ -497,3 +498,108 @@ buffer"). The change was reviewed from the documents alone, like the plan.
        the protocol model notes now describe the shared buffer. A sustained
        stream to one set is held to the one-bank budget.
      - Document change only
+
+Recovery of uncorrectable entries
+---------------------------------
+
+Recovery of lost bodies and the invalidation of lost keys were reviewed before
+they were built, by a reviewer who read only the requirements, the
+architecture, the earlier reviews and the specification and unit notes. The
+findings and what was done with each are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U1
+     - A PutS of another region starts a recovery of owner o's region entry
+       for region R. A PutM of block b5 of R from o, issued two cycles later,
+       is not marked by the recovery's lock, because the lock broadcast
+       compared the slot-0 allocation with the recovering lookup's own block.
+       It sees the way invalid and is answered as stale, so its data is lost.
+       A GetS of b5 in its place gets E while o holds M.
+     - critical
+     - A recovery is broadcast from S5 like an eviction tracker, with the lost
+       entry's tag, and S4 matches it through the key-only compare of the
+       recovered way, so a younger lookup of any block of the recovered block
+       or region parks on it.
+     - ``lookup_unit`` (a PutM and a GetS one to four cycles behind a
+       recovery)
+   * - U2
+     - Core c's PutM of b6 is decided and its PutAck is still in the mesh.
+       Core d then takes b6 in M and stores. A recovery of the region reaches
+       c before its PutAck, and c answers from its writeback buffer with the
+       old data, which can reach the LLC after d's WbData.
+     - critical
+     - A recovery sends its first BackInv no sooner than 512 cycles after its
+       decision, and a PutAck must reach its core within 511 cycles of the
+       lookup that decided its Put (interface specification, "Obligations of
+       a cache"). A writeback-buffer copy that has answered a forward, an Inv
+       or a BackInv is clean from then on.
+     - ``top_ecc_recovery`` (a PutM with its PutAck held across a recovery of
+       its region), reference model (BackInv no sooner than 512 cycles)
+   * - U3
+     - An older decision D rewrites way 3, and a flip lands between D's read
+       and a younger lookup L's read of the same set. L's view takes D's entry
+       through the bypass but kept the uncorrectable flag of its read, so L
+       invalidated the entry that D had just written.
+     - major
+     - A way that a bypassed decision writes loses its uncorrectable flag at
+       S3 and S4, as a corrected way does.
+     - ``lookup_unit`` (flip between two lookups of a set at gaps 1 and 2)
+   * - U4
+     - Under load above 64 cycles of occupancy, a Put that finds a lost body
+       and no spare tracker parked and was ready again at once, met the same
+       shortage and parked again for as long as the load lasted.
+     - major
+     - A lookup that finds no tracker for its recovery writes nothing and
+       parks with ``WAIT_FREE``, so it returns with two credits and hands one
+       to the recovery.
+     - ``lookup_unit`` (no spare tracker)
+   * - U5
+     - A hard fault in both key copies returns after every invalidation. A
+       lookup that invalidated the way and parked re-read the fault and parked
+       again without end, and the flush walk never finished the set.
+     - major
+     - A lookup invalidates the lowest lost key and decides its own request
+       beside it, with that way locked. A flush step treats a set as empty
+       once every way that it could evict is invalid or holds a lost key.
+     - ``lookup_unit`` (hard fault in both key copies), ``top_ecc_recovery``
+   * - U6
+     - The tracker checker and the formal lock proof forbade the lock overlaps
+       that recovery makes by design (two block locks on one block, two
+       recovery locks on one region, a region victim beside a recovery), and
+       the proof harness placed a recovery in slot 1.
+     - major
+     - The tracker checker allows two locks of one grain on a block only for
+       region victims of different owners, a recovery over older locks, or
+       a recovery beside a region victim. The proof harness places a recovery
+       in slot 0 alone, the lock property leaves recoveries out of block
+       uniqueness and adds that no younger request locks a recovery's
+       blocks, and a new proof shows that a recovery sends no BackInv while
+       an older lock on its blocks is active.
+     - ``make formal`` (``locks``, bounded at 13 cycles, and ``hold``, bounded
+       at 10 cycles, each with a planted fault), tracker checker,
+       ``tracker_unit``
+   * - U7
+     - The recovering request parked on the recovery tracker in the cycle
+       that tracker was allocated. The park recheck saw it inactive, so the
+       request re-issued at once and parked again.
+     - minor
+     - A park that names a tracker allocated in the same cycle waits for it.
+       The lookup parks the recovering request on the recovery tracker when
+       its block lies in the recovered block or region.
+     - ``tracker_unit``, ``lookup_recover``
+
+The reviewer also estimated the budgets with recovery. A recovery keeps one
+tracker for about 600 to 1,500 cycles (its hold, 128 BackInv flits and the last
+InvAck), writes two lanes of the write buffer, and adds up to 208 flits on
+response in. A request that waits on one recovery completes well within the
+storm bound of 4,000 cycles, and about ten overlapping recoveries would use
+it up, which the specification does not bound. These estimates were not
+measured.
