@@ -998,14 +998,15 @@ contracts from the microarchitecture notes.
 * The S3 search result and every allocation made while the lookup is in S2 to
   S4 mark it as a conflict, as the lock broadcast does. A lookup with a
   conflict parks. Any lookup may also park without one.
-* Slot 0 is a request tracker on the lookup's own block. Slot 1 is used only
-  with slot 0, holds a block victim, a region victim or a recovery with the
+* Slot 0 is a request tracker on the lookup's own block, or a recovery, which
+  a lookup may start whatever the locks, with no follow-up and no CompAck, and
+  whose lookup then parks and allocates nothing else. Slot 1 is used only
+  with a request in slot 0, holds a block victim or a region victim with the
   lock grain of its kind, no follow-up and no CompAck, and never locks the
   request's own block. An allocation takes no more trackers than
   ``free_count`` shows.
 * A victim lock is taken only where the way locks allow it (a block without a
-  block lock, a region without a recovery lock or a victim of the same owner,
-  and a recovery region without any region lock).
+  block lock, and a region without a victim of the same owner).
 * Every allocation's count equals its pending targets (cores, or blocks of a
   region victim).
 * The region size is at most 16 blocks and changes only while the unit is idle
@@ -1035,11 +1036,17 @@ k-induction holds in every reachable state.
 ============ ====================================================== ====================
 Task         Property                                               Result
 ============ ====================================================== ====================
-``locks``    At most one active block lock on any block. At most    16 cycles
-             one recovery lock on any region, never beside a region
-             victim lock, and at most one region victim lock per
-             owner. Block and owner are chosen freely for the
-             trace.
+``locks``    Apart from recoveries, at most one active block lock   13 cycles
+             on any block, and at most one region victim lock per
+             owner. No request tracker younger than an active
+             recovery locks one of the recovery's blocks. Block,
+             owner and recovery are chosen freely for the trace,
+             and only recoveries that lock the chosen block are
+             started.
+``hold``     The hold of a chosen recovery is set while an older    10 cycles
+             tracker whose lock shares a block with it is active,
+             and is set otherwise only in the cycle after its
+             allocation or after such a tracker was last active.
 ``count``    For any tracker, a count decrements only when it is    12 cycles, snooped
              not zero and exactly once per accepted InvAck or       cores 0 to 7
              FwdAck. Once zero it stays zero, and the tracker
@@ -1096,7 +1103,8 @@ Fault        File                    Faulty line                                
 ``locks``    bzd_tracker_search.sv   ``block_match`` requires ``region_lock``    10, two block locks
 ``count``    bzd_tracker_screen.sv   an accepted FwdData also decrements         7, count steps down
 ``ack``      bzd_tracker_screen.sv   ``entry_live`` ignores the generation       6, late ack accepted
-``ack_sent`` bzd_tracker_screen.sv   a recovery ignores ``sent_cores``           6, early InvAck taken
+``ack_sent`` bzd_tracker_screen.sv   a request tracker ignores ``sent_cores``    see Results
+``hold``     bzd_tracker_hold.sv     the overlap ignores the older lock's size   see Results
 ``retry``    bzd_retry_queue.sv      a new entry's older set is ``~used``        7, entry in flight
 ``progress`` bzd_retry_queue.sv      a set wake also needs the tracker id        8, entry still waits
 ============ ======================= =========================================== =====================

@@ -46,6 +46,11 @@ Alternatives of Multi-grain Coherence Directories" (sections 3.3, 5 and 6).
 - Paced back-invalidation of region victims, with every writeback sent to the LLC.
 - SECDED on two copies of every key word and on every body word, with corrected
   ways written back one per lookup in rotating order.
+- Recovery of an entry whose body is lost: the way is invalidated, its block
+  or region is locked, and after older transactions on it have retired one
+  BackInv with the block or region mask goes to every core, whose dirty blocks
+  are written back to the LLC. An entry whose two key copies are lost is
+  invalidated and logged as uncontained.
 - One write buffer of 10 records shared by the four array banks, holding only
   the ways that a decision writes.
 - Mesh ports of 16-byte flits with valid/ready and credits, a one-beat LLC port,
@@ -74,8 +79,9 @@ make ci
 
 runs lint (Verilator -Wall and slang), elab (synthesis lint for latches, loops
 and undriven or multiply driven nets), every unit and top-level test under the
-simulator and Verilator, the SymbiYosys proofs of the tracker unit and the
-planted faults of the mutant table. `.ci/run` installs what is missing and
+simulator and Verilator, line and branch coverage (doc/coverage.rst), the
+SymbiYosys proofs of the tracker unit and the planted faults of the mutant
+table. `.ci/run` installs what is missing and
 calls it. `make help` lists the other targets: `model` (Murphi) and `synth`.
 
 ## Measured results
@@ -106,10 +112,6 @@ request over the window. Layout (`make pnr`) has not been run.
 
 ## Known issues
 
-- Recovery of uncorrectable ECC errors is not built. An uncorrectable body
-  leaves its way in place and treated as locked, so a block it tracked can get
-  a second entry, and a flush step leaves such a way in place too. ECC
-  injection has no top-level test yet.
 - The mutant `m12` survives: it changes only the tracker and generation
   recorded for a park that waits on nothing, which no port shows. No
   equivalence proof has finished, and both waivers of the mutant table are
@@ -119,9 +121,21 @@ request over the window. Layout (`make pnr`) has not been run.
   tracker is in use (design review C7).
 - The scrub rotation is shared by all sets, so the bound on write-back of
   corrected ways holds only while no other set reports a correction in between.
-- Line and branch coverage (90% with reasoned exclusions) is not measured yet,
-  and the SymbiYosys proofs are bounded at the depths doc/verification.rst
-  gives, except acknowledgement screening, which is a full proof.
+- The SymbiYosys proofs are bounded at the depths doc/verification.rst gives,
+  except acknowledgement screening, which is a full proof. The lock proof
+  reaches 13 cycles, and the count proof covers snooped cores 0 to 7.
+- An answer that waits in the response-in queue is screened in the cycle it
+  leaves the queue, so an InvAck, FwdAck or FwdData that arrived before its
+  snoop left is accepted when the snoop leaves while it waits. The
+  specification judges it by its arrival.
+- A word with a hard fault in its key copies keeps its set from flushing that
+  way, so lost keys can outlast a mode change. Several lost keys in one set are
+  invalidated one per lookup, and each lookup counts them again.
+- A hostile core that answers a recovery BackInv can write any block of the
+  recovered region to the LLC, and the specification gives no bound for many
+  overlapping recoveries within the storm bound of 4,000 cycles.
+- ECC log records carry address 0, also for a recovery, which rebuilds the
+  address.
 - The harness answers requests that a new mapping sends to another home from a
   stand-in home that serves them from memory, so coherence at other homes is
   not modelled.
