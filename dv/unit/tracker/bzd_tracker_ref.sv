@@ -987,6 +987,9 @@ package bzd_tracker_ref_pkg;
       mask = lock_mask(trk[id].data);
       check(!recovery_blocked(id), c, $sformatf(
             "recovery %0d sends a BackInv while an older lock on its blocks is active", id));
+      check(c - trk[id].alloc_cycle >= 511, c, $sformatf(
+            "recovery %0d offers a BackInv %0d cycles after its allocation, before the 512-cycle delay",
+            id, c - trk[id].alloc_cycle));
       check(s.pace_msg.opcode == OP_BACKINV && s.pace_msg.dir_inv && s.pace_msg.addr == trk[id].data.addr &&
               s.pace_msg.mask == mask && $onehot(s.pace_msg.targets), c, $sformatf(
             "recovery %0d BackInv op %0d addr %h mask %h targets %h, expected addr %h mask %h",

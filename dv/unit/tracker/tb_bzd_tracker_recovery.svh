@@ -31,6 +31,11 @@ function automatic int backinvs_of(int tid, bit [GEN_W-1:0] gen, int from);
   return n;
 endfunction
 
+// A recovery's first BackInv waits for two ends of a 512-cycle epoch after the commit, which
+// the pacer reaches 513 to 1,024 cycles later
+localparam int RECOVER_DELAY_MIN = 512;
+localparam int RECOVER_DELAY_MAX = 1024;
+
 // Wait for all 128 BackInvs of a recovery and check their cores, address and mask
 task automatic expect_backinvs(int tid, bit [GEN_W-1:0] gen, int from, bit [BADDR_W-1:0] addr,
                                bit [GROUP_BLOCKS-1:0] mask, int limit, output int first_cycle,
@@ -141,8 +146,9 @@ task automatic case_recovery_sizes();
       from = pace_log.size();
       s5_alloc(recover_alloc_of(addr, region, 3'(rlog), test_set(2)), tid, gen);
       alloc_cycle = cycle;
-      expect_backinvs(tid, gen, from, addr, mask, 400, first_cycle, last_cycle);
-      directed_check(first_cycle - alloc_cycle == 3, $sformatf(
+      expect_backinvs(tid, gen, from, addr, mask, RECOVER_DELAY_MAX + 400, first_cycle, last_cycle);
+      directed_check(first_cycle - alloc_cycle >= RECOVER_DELAY_MIN &&
+                     first_cycle - alloc_cycle <= RECOVER_DELAY_MAX + 3, $sformatf(
                      "%s: first BackInv %0d cycles after the allocation", what,
                      first_cycle - alloc_cycle));
       directed_check(last_cycle - first_cycle == NUM_CORES - 1, $sformatf(
@@ -228,7 +234,7 @@ task automatic case_recovery_hold();
   retire_victim(victim_tid, victim_gen, 20, base, victim_blocks);
   directed_check(backinvs_of(recover_tid, recover_gen, from) == 0,
                  "recovery BackInv before the victim retired");
-  expect_backinvs(recover_tid, recover_gen, from, base, region_mask, 400, first_cycle, last_cycle);
+  expect_backinvs(recover_tid, recover_gen, from, base, region_mask, RECOVER_DELAY_MAX + 400, first_cycle, last_cycle);
   directed_check(model.trk[other_tid].active,
                  "the lock on another region retired before the recovery started");
 
@@ -243,7 +249,7 @@ task automatic case_recovery_hold();
   answer_recovery(recover_tid, recover_gen, base, region_mask, "older region recovery");
   expect_held(second_tid, second_gen, 10, "region recovery behind an older victim");
   retire_victim(victim_tid, victim_gen, 21, base, victim_blocks);
-  expect_backinvs(second_tid, second_gen, from, base, region_mask, 400, first_cycle, last_cycle);
+  expect_backinvs(second_tid, second_gen, from, base, region_mask, RECOVER_DELAY_MAX + 400, first_cycle, last_cycle);
   answer_recovery(second_tid, second_gen, base, region_mask, "younger region recovery");
 
   // A block recovery waits for an older region victim, and a victim taken after it does not
@@ -255,14 +261,14 @@ task automatic case_recovery_hold();
   s5_alloc(recover_alloc_of(block, 0, 3'd3, test_set(1)), recover_tid, recover_gen);
   expect_held(recover_tid, recover_gen, 20, "block recovery behind an older region victim");
   retire_victim(victim_tid, victim_gen, 22, base, victim_blocks);
-  expect_backinvs(recover_tid, recover_gen, from, block, block_mask, 400, first_cycle, last_cycle);
+  expect_backinvs(recover_tid, recover_gen, from, block, block_mask, RECOVER_DELAY_MAX + 400, first_cycle, last_cycle);
   answer_recovery(recover_tid, recover_gen, block, block_mask, "block recovery");
   from = pace_log.size();
   s5_alloc(recover_alloc_of(base, 1, 3'd3, test_set(1)), recover_tid, recover_gen);
   victim.requester = 7'd23;
   victim.pending_cores = core_bit(23);
   s5_alloc(victim, victim_tid, victim_gen);
-  expect_backinvs(recover_tid, recover_gen, from, base, region_mask, 200, first_cycle, last_cycle);
+  expect_backinvs(recover_tid, recover_gen, from, base, region_mask, RECOVER_DELAY_MAX + 200, first_cycle, last_cycle);
   answer_recovery(recover_tid, recover_gen, base, region_mask, "recovery beside a younger victim");
   retire_victim(victim_tid, victim_gen, 23, base, victim_blocks);
   expect_ack(make_ack(OP_COMPACK, 8, other_tid, other_gen, elsewhere, '0, 0), 1,
