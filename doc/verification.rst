@@ -100,9 +100,13 @@ events and log records. The model learns which tracker retired from
 retires exactly once and that its count reaches zero at most once.
 
 The test ``tracker_unit`` runs the directed cases, resets the unit, and then
-runs constrained random traffic in five phases (short acknowledgements, long
+runs constrained random traffic in six phases (short acknowledgements, long
 ones, a reset in mid-traffic with an acknowledgement in the first cycle after
-it, one hot set, and 3% hostile acknowledgements with a slow follow-up sink).
+it, one hot set, 3% hostile acknowledgements with a slow follow-up sink, and
+tracker pressure with long acknowledgements and most requests needing a way).
+The testbench runs the real pacer against the unit's recovery hold, and
+random traffic starts recoveries in slot 0 over whatever locks are active,
+except in the hot-set and pressure phases.
 ``+test=directed`` or ``+test=random`` runs one half, ``+cycles=N`` sets the
 random length and ``+verbose`` prints every model event.
 
@@ -120,7 +124,16 @@ duplicate InvAck after reuse      the old generation is rejected and the new use
                                   still waits for that core
 region and block victims          region acks only from the owner and only for
                                   pending blocks
-recovery                          retirement after the 128th InvAck
+recovery at every region size     one BackInv per core with the block or region
+                                  mask, the first no sooner than 512 cycles after
+                                  the allocation, WbData of several blocks of the
+                                  mask from one core, retirement after the 128th
+                                  InvAck and not the 127th
+recovery hold                     no BackInv while an older request, region
+                                  victim or recovery locks one of its blocks, no
+                                  hold behind a younger victim
+early answers of a request        an InvAck, FwdAck or FwdData before its snoop
+                                  report is rejected, the real one accepted
 park behind a retiring tracker    issued within a few cycles, never lost, for
                                   parks 0 to 4 cycles after the CompAck
 wake by tracker, set and free     no early wake, ``rq_hold_new`` while the oldest
@@ -192,6 +205,15 @@ fold then lookup                  the lookup finds the folded block (R) after th
                                   fold, and the fold sends nothing
 miss then miss in a locked set    the second miss never evicts the first one's way
 ================================= ==================================================
+
+The test ``lookup_recover`` runs the same testbench on lost entries, which it
+makes by flipping bits in the macro models: lost bodies of block and region
+entries found by a request, a Put and a flush step, four and two lost ways of
+one set taken lowest first at gaps 1 and 2, a recovery with no spare tracker,
+a lost key with a hard fault and a corrected way beside it, a way locked by a
+tracker, and a PutM or GetS one to four cycles behind a recovery. Its own
+testbench ties the recovery hold low, so the hold is tested in
+``tracker_unit`` and at the top level.
 
 The rates below were measured on the simulator with seed 1.
 

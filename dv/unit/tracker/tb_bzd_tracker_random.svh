@@ -694,10 +694,10 @@ task automatic run_random();
   random_issue = 1;
   recover_permille = 0;
   hostile_percent = 0;
-  ack_delay_min = 150;
-  ack_delay_max = 300;
-  need_way_percent = 50;
-  run_phase("tracker pressure", cycles / 8);
+  ack_delay_min = 200;
+  ack_delay_max = 400;
+  need_way_percent = 90;
+  run_phase("tracker pressure", cycles / 4);
   drain(20000);
   random_running = 0;
 
