@@ -697,6 +697,7 @@ task automatic run_random();
   ack_delay_min = 200;
   ack_delay_max = 400;
   need_way_percent = 90;
+  regions_in_use = 16;
   run_phase("tracker pressure", cycles / 4);
   drain(20000);
   random_running = 0;
