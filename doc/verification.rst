@@ -998,7 +998,7 @@ every run (result, whether it is full or bounded, its depth and its time in
 seconds) and its own total time. The exit status is not zero when a proof fails
 or gives no answer, when a planted fault is not caught, or when a tool is
 missing. ``FORMAL_JOBS`` (8) sets the runs in parallel and
-``FORMAL_TIME_LIMIT`` (900 seconds) limits each run. The logs and
+``FORMAL_TIME_LIMIT`` (1,800 seconds) limits each run. The logs and
 counterexamples of a run are in ``build/formal/RUN/``.
 
 The solver is bitwuzla through the SMT engine of SymbiYosys. Yices was tried
