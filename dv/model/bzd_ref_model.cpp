@@ -339,7 +339,7 @@ const std::vector<RefModel::Entry>& RefModel::set_of(Addr addr) const {
 
 int RefModel::find_block_entry(const std::vector<Entry>& set, Addr block) const {
   for (size_t index = 0; index < set.size(); ++index) {
-    if (!set[index].region && set[index].addr == block) return static_cast<int>(index);
+    if (!set[index].key_lost && !set[index].region && set[index].addr == block) return static_cast<int>(index);
   }
   return -1;
 }
@@ -348,6 +348,7 @@ int RefModel::find_region_bit(const std::vector<Entry>& set, Addr block) const {
   Addr base = region_base(block, mode_.rlog);
   for (size_t index = 0; index < set.size(); ++index) {
     const Entry& entry = set[index];
+    if (entry.key_lost) continue;
     if (entry.region && entry.addr == base && (entry.presence >> (block - base)) & 1) return static_cast<int>(index);
   }
   return -1;
@@ -358,7 +359,7 @@ int RefModel::find_own_region(const std::vector<Entry>& set, Addr block, int own
   Addr base = region_base(block, mode_.rlog);
   for (size_t index = 0; index < set.size(); ++index) {
     const Entry& entry = set[index];
-    if (entry.region && entry.addr == base && entry.owner == owner) return static_cast<int>(index);
+    if (!entry.key_lost && entry.region && entry.addr == base && entry.owner == owner) return static_cast<int>(index);
   }
   return -1;
 }
@@ -528,7 +529,7 @@ std::vector<Addr> RefModel::region_blocks() const {
   std::vector<Addr> blocks;
   for (const auto& set : sets_) {
     for (const auto& entry : set) {
-      if (!entry.region) continue;
+      if (!entry.region || entry.key_lost) continue;
       for (int index = 0; index < 16; ++index) {
         if (!((entry.presence >> index) & 1) || uncontained_.count(entry.addr + index)) continue;
         blocks.push_back(entry.addr + index);
@@ -597,7 +598,7 @@ bool RefModel::set_fully_locked(int set) const {
   const auto& entries = sets_[static_cast<size_t>(set)];
   if (static_cast<int>(entries.size()) < kWays) return false;
   for (const Entry& entry : entries) {
-    bool locked = tracks_active_block(entry);
+    bool locked = entry.key_lost || tracks_active_block(entry);
     for (const auto& [id, txn] : txns_) locked |= txn.entries.count(entry.id) != 0;
     if (!locked) return false;
   }
@@ -609,10 +610,11 @@ std::vector<Addr> RefModel::foldable_blocks(int set) const {
   if (!mode_.lazy || mode_.rlog == 0) return blocks;
   const auto& entries = sets_[static_cast<size_t>(set)];
   for (const Entry& entry : entries) {
-    if (entry.region || !entry.em) continue;
+    if (entry.region || !entry.em || entry.key_lost) continue;
     int owner = static_cast<int>(entry.sharers._Find_first());
     Addr base = region_base(entry.addr, mode_.rlog);
     for (const Entry& other : entries) {
+      if (other.key_lost) continue;
       if (other.region && other.addr == base && other.owner == owner) blocks.push_back(entry.addr);
     }
   }
@@ -1113,18 +1115,23 @@ void RefModel::decide(uint64_t cycle, const Decision& d) {
   const uint64_t issue = cycle >= 4 ? cycle - 4 : 0;
   const int set = request_lookup ? map_address(d.addr, mode_.rlog, mode_.hash).set : d.set;
 
-  // Count what the lookup read and take its lowest uncorrectable way
-  bool took = false;
+  // Count what the lookup read and take its lowest uncorrectable ways
+  Taken taken;
   if (!faults_.empty()) {
     auto gone = [&](const Fault& fault) { return fault.rewritten && fault.rewrite_issue + 3 <= issue; };
     faults_.erase(std::remove_if(faults_.begin(), faults_.end(), gone), faults_.end());
-    if (set >= 0 && set < kSets) count_ecc(issue, set);
+    if (set >= 0 && set < kSets) {
+      mark_lost_keys(set, issue);
+      count_ecc(issue, set, d.uncontained);
+    }
   }
-  if (!faults_.empty() || d.recover || d.uncontained) took = take_uncorrectable(cycle, issue, set, d);
+  if (!faults_.empty() || d.recover || d.uncontained) taken = take_uncorrectable(cycle, issue, set, d);
 
-  if (!d.parked && !took && request_lookup) ++counters_[CNT_LOOKUP];
+  // A lost key alone leaves the lookup to decide, with the lost way counted as locked until it is gone
+  const bool waits = d.parked || taken.recovery;
+  if (!waits && request_lookup) ++counters_[CNT_LOOKUP];
   if (!request_lookup) {
-    if (!d.parked && !took) {
+    if (!waits) {
       decide_internal(cycle, d);
       if (d.evict) {
         for (Fault& fault : faults_) {
@@ -1135,6 +1142,7 @@ void RefModel::decide(uint64_t cycle, const Decision& d) {
         }
       }
     }
+    drop_lost_key(set, taken);
     return;
   }
   auto it = std::find_if(pending_.begin(), pending_.end(), [&](const Pending& req) {
@@ -1142,11 +1150,13 @@ void RefModel::decide(uint64_t cycle, const Decision& d) {
   });
   if (it == pending_.end()) {
     fail(cycle, "decision for a request that request in did not accept or that was already decided: " + d.str());
+    drop_lost_key(set, taken);
     return;
   }
   if (d.retried) covers_[COV_RETRY]++;
-  if (d.parked || took) {
+  if (waits) {
     covers_[COV_PARK]++;
+    drop_lost_key(set, taken);
     return;
   }
   for (auto older = pending_.begin(); older != it; ++older) {
@@ -1185,6 +1195,7 @@ void RefModel::decide(uint64_t cycle, const Decision& d) {
     }
     rewrite_entries(set, rewritten, issue);
   }
+  drop_lost_key(set, taken);
   maybe_start_flush(cycle);
 }
 
@@ -1491,6 +1502,7 @@ bool RefModel::place_victim(uint64_t cycle, const Decision& d, std::vector<Entry
                             const std::set<uint64_t>& touched) {
   auto victim = set.end();
   for (auto it = set.begin(); it != set.end(); ++it) {
+    if (it->key_lost) continue;
     if (d.victim_region) {
       if (it->region && it->addr == d.victim_addr && it->owner == d.victim_owner) victim = it;
     } else if (!it->region && it->addr == d.victim_addr) {
@@ -1530,7 +1542,7 @@ bool RefModel::place_victim(uint64_t cycle, const Decision& d, std::vector<Entry
     int owner = static_cast<int>(victim->sharers._Find_first());
     Addr base = region_base(victim->addr, mode_.rlog);
     for (auto it = set.begin(); it != set.end(); ++it) {
-      if (it->region && it->addr == base && it->owner == owner) target = it;
+      if (!it->key_lost && it->region && it->addr == base && it->owner == owner) target = it;
     }
   }
   if (d.fold) {
@@ -1608,7 +1620,7 @@ int fault_class(EccFault kind) {
 }  // namespace
 
 // A lookup reads the set with the write records of lookups issued three or more cycles before it applied
-void RefModel::count_ecc(uint64_t issue, int set) {
+void RefModel::count_ecc(uint64_t issue, int set, bool invalidates_key) {
   std::array<int, kWays> worst{};
   for (const Fault& fault : faults_) {
     if (fault.set != set || fault.cycle >= issue) continue;
@@ -1626,7 +1638,9 @@ void RefModel::count_ecc(uint64_t issue, int set) {
       int way = (scrub_start_ + step) % kWays;
       if (worst[way] != 1) continue;
       scrub_start_ = (way + 1) % kWays;
-      rewrite_way(set, way, issue);
+
+      // The start still advances when the invalidation of a lost key takes the write-back
+      if (!invalidates_key) rewrite_way(set, way, issue);
       break;
     }
   }
@@ -1665,72 +1679,107 @@ bool RefModel::trackers_may_be_full(uint64_t cycle) const {
   return txns_.size() + recent + 5 >= static_cast<size_t>(kTrackers);
 }
 
-// The first lookup of a set after an uncorrectable error takes the lowest such way, whatever its request
-bool RefModel::take_uncorrectable(uint64_t cycle, uint64_t issue, int set, const Decision& d) {
-  Fault* lowest = nullptr;
+// Mark the entries whose key copies a lookup of the set reads as lost. No lookup can match them or evict them,
+// so their blocks are untracked from then on.
+void RefModel::mark_lost_keys(int set, uint64_t issue) {
+  for (const Fault& fault : faults_) {
+    if (fault.set != set || fault.kind != EccFault::Key || fault.taken || fault.rewritten || fault.cycle >= issue) {
+      continue;
+    }
+    for (Entry& entry : sets_[set]) {
+      if (entry.id != fault.entry_id || entry.key_lost) continue;
+      entry.key_lost = true;
+      if (entry.region) {
+        for (int index = 0; index < kGroupBlocks; ++index) {
+          if ((entry.presence >> index) & 1) uncontained_.insert(entry.addr + static_cast<Addr>(index));
+        }
+      } else {
+        uncontained_.insert(entry.addr);
+      }
+    }
+  }
+}
+
+void RefModel::drop_lost_key(int set, const Taken& taken) {
+  if (!taken.lost_key) return;
+  auto& entries = sets_[set];
+  auto found = std::find_if(entries.begin(), entries.end(), [&](const Entry& e) { return e.id == taken.lost_key; });
+  if (found != entries.end()) entries.erase(found);
+}
+
+// The first lookup of a set after an uncorrectable error recovers the lowest lost body and invalidates the lowest
+// lost key, whatever its request
+RefModel::Taken RefModel::take_uncorrectable(uint64_t cycle, uint64_t issue, int set, const Decision& d) {
+  Taken taken;
+  Fault* body = nullptr;
+  Fault* key = nullptr;
   for (Fault& fault : faults_) {
     if (fault.set != set || fault.taken || fault.rewritten || fault.cycle >= issue || fault_class(fault.kind) < 2) {
       continue;
     }
+    Fault*& lowest = fault.kind == EccFault::Key ? key : body;
     if (!lowest || fault.way < lowest->way) lowest = &fault;
   }
-  if (!lowest) {
-    if (d.recover || d.uncontained) {
-      fail(cycle, "decision " + d.str() + " takes an uncorrectable way in set " + std::to_string(set) +
-                      ", where the model knows none");
-    }
-    return false;
+  auto where = [&](const Fault& fault) {
+    return " way " + std::to_string(fault.way) + " of set " + std::to_string(set) + " (" +
+           (fault.region ? "region entry of core " + std::to_string(fault.owner) + " for " : "block entry ") +
+           hex(fault.region ? region_base(fault.addr, mode_.rlog) : fault.addr) + ")";
+  };
+  if (!body && d.recover) {
+    fail(cycle, "decision " + d.str() + " starts a recovery in set " + std::to_string(set) +
+                    ", where the model knows no lost body");
   }
-  const bool key = lowest->kind == EccFault::Key;
-  const std::string where = " way " + std::to_string(lowest->way) + " of set " + std::to_string(set) + " (" +
-                            (lowest->region ? "region entry of core " + std::to_string(lowest->owner) + " for "
-                                            : "block entry ") +
-                            hex(lowest->region ? region_base(lowest->addr, mode_.rlog) : lowest->addr) + ")";
-  if (!d.recover && !d.uncontained) {
-    // A recovery that finds no free tracker leaves the set alone, and its request waits
-    if (!key && d.parked && trackers_may_be_full(cycle)) return false;
-    fail(cycle,
-         "decision " + d.str() + " neither " + (key ? "invalidates" : "recovers") + " the uncorrectable" + where);
-    return false;
+  if (!key && d.uncontained) {
+    fail(cycle, "decision " + d.str() + " reports an uncontained way in set " + std::to_string(set) +
+                    ", where the model knows no lost key");
   }
-  if (d.recover && d.uncontained) fail(cycle, "decision " + d.str() + " both recovers and reports an uncontained way");
+  if (!body && !key) return taken;
+
+  // A recovery that finds no free tracker leaves the set alone, and its request waits
+  if (body && !d.recover) {
+    if (d.parked && !d.uncontained && trackers_may_be_full(cycle)) return taken;
+    fail(cycle, "decision " + d.str() + " does not recover the lost body in" + where(*body));
+    return taken;
+  }
   if (key && !d.uncontained) {
-    fail(cycle, "decision " + d.str() + " recovers, where both key copies of" + where + " are lost");
+    fail(cycle, "decision " + d.str() + " does not invalidate the lost key in" + where(*key));
+    return taken;
   }
-  if (!key && !d.recover) {
-    fail(cycle, "decision " + d.str() + " reports an uncontained way, where" + where + " lost its body only");
-  }
-  if (!d.parked && is_request(d.opcode)) {
-    fail(cycle, "decision " + d.str() + " takes an uncorrectable way and still decides its request");
+  if (body && !d.parked && is_request(d.opcode)) {
+    fail(cycle, "decision " + d.str() + " recovers a lost body and still decides its request");
   }
 
-  lowest->taken = true;
-  rewrite_way(set, lowest->way, issue);
-  Entry entry = lowest->entry;
+  // Invalidate the lost key, which stays in the set as a locked way until the decision is applied
+  if (key) {
+    key->taken = true;
+    rewrite_way(set, key->way, issue);
+    auto& entries = sets_[set];
+    auto found = std::find_if(entries.begin(), entries.end(), [&](const Entry& e) { return e.id == key->entry_id; });
+    if (found == entries.end()) {
+      fail(cycle, "the entry in" + where(*key) + " was already gone when " + d.str() + " invalidated it");
+    } else {
+      found->key_lost = true;
+      taken.lost_key = found->id;
+    }
+    covers_[COV_UNCONTAINED]++;
+  }
+  if (!body) return taken;
 
-  // Remove the entry, or the flush eviction that was to remove it
+  // Recover the lost body, or take it in place of the flush eviction that was to remove it
+  body->taken = true;
+  taken.recovery = true;
+  rewrite_way(set, body->way, issue);
+  Entry entry = body->entry;
   auto& entries = sets_[set];
-  auto found = std::find_if(entries.begin(), entries.end(), [&](const Entry& e) { return e.id == lowest->entry_id; });
+  auto found = std::find_if(entries.begin(), entries.end(), [&](const Entry& e) { return e.id == body->entry_id; });
   if (found != entries.end()) {
     entry = *found;
     entries.erase(found);
   } else if (!drop_flush_eviction(cycle, entry)) {
-    fail(cycle, "the entry in" + where + " was already gone when " + d.str() + " took it");
-  }
-
-  if (key) {
-    if (entry.region) {
-      for (int index = 0; index < kGroupBlocks; ++index) {
-        if ((entry.presence >> index) & 1) uncontained_.insert(entry.addr + static_cast<Addr>(index));
-      }
-    } else {
-      uncontained_.insert(entry.addr);
-    }
-    covers_[COV_UNCONTAINED]++;
-    return true;
+    fail(cycle, "the entry in" + where(*body) + " was already gone when " + d.str() + " took it");
   }
   start_recovery(cycle, d, entry);
-  return true;
+  return taken;
 }
 
 void RefModel::start_recovery(uint64_t cycle, const Decision& d, const Entry& entry) {
@@ -1834,9 +1883,15 @@ void RefModel::maybe_start_flush(uint64_t cycle) {
   flush_entries_.clear();
   flush_last_set_ = 0;
   for (int set = 0; set < kSets; ++set) {
+    mark_lost_keys(set, cycle + 1);
     std::vector<Entry> entries = sets_[set];
     sets_[set].clear();
     for (const Entry& entry : entries) {
+      // Keep lost keys, which the walk cannot evict and later lookups invalidate
+      if (entry.key_lost) {
+        sets_[set].push_back(entry);
+        continue;
+      }
       FlushEntry walked;
       walked.region = entry.region;
       walked.addr = entry.addr;

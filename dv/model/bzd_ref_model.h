@@ -415,6 +415,13 @@ class RefModel {
     CoreSet sharers;
     int owner = -1;
     uint16_t presence = 0;
+    bool key_lost = false;
+  };
+
+  // Ways that one lookup took for a recovery or a lost key
+  struct Taken {
+    bool recovery = false;
+    uint64_t lost_key = 0;
   };
 
   enum class Kind { Request, EvictBlock, EvictRegion, Recover };
@@ -499,10 +506,12 @@ class RefModel {
 
   void maybe_start_flush(uint64_t cycle);
 
-  void count_ecc(uint64_t issue, int set);
+  void count_ecc(uint64_t issue, int set, bool invalidates_key);
+  void mark_lost_keys(int set, uint64_t issue);
+  void drop_lost_key(int set, const Taken& taken);
   void rewrite_way(int set, int way, uint64_t issue);
   void rewrite_entries(int set, const std::set<uint64_t>& ids, uint64_t issue);
-  bool take_uncorrectable(uint64_t cycle, uint64_t issue, int set, const Decision& d);
+  Taken take_uncorrectable(uint64_t cycle, uint64_t issue, int set, const Decision& d);
   void start_recovery(uint64_t cycle, const Decision& d, const Entry& entry);
   bool trackers_may_be_full(uint64_t cycle) const;
   bool drop_flush_eviction(uint64_t cycle, const Entry& entry);

@@ -1101,7 +1101,6 @@ Decision recovery(const Bench& bench, const Message& msg, bool region, Addr vict
 
 Decision key_loss(const Bench& bench, const Message& msg) {
   Decision d = bench.decision(msg, HIT_NONE);
-  d.parked = true;
   d.uncontained = true;
   return d;
 }
@@ -1404,7 +1403,7 @@ void recovery_behind_grant() {
   finish("recovery behind an older grant", bench);
 }
 
-// Both key copies lost: the way is invalidated, nothing is sent, the blocks are uncontained
+// Both key copies lost: the way is invalidated beside the decision, no snoop is sent, the blocks are uncontained
 void key_loss_uncontained() {
   Bench bench;
   int set = 42;
@@ -1421,27 +1420,129 @@ void key_loss_uncontained() {
   Addr d = bench.addr(set, 0x52, 0);
   Message getm = bench.request(OP_GETM, 5, c, 1);
   decide_at(bench, getm, key_loss(bench, getm), at);
-  check(bench.failures.empty(), "key loss decision accepted");
-  check(bench.outstanding_expectations_zero(), "no message for a lost key");
+  check(bench.failures.empty(), "key loss decided beside its GetM");
+  check(bench.count(Port::Snoop) == 0 && bench.count(Port::Llc) == 1, "no snoop for a lost key, one LLC read");
   check(bench.model.counter(CNT_UNCORR) == 1 && bench.model.counter(CNT_DIRINV) == 0, "counted once, no invalidation");
+  check(bench.model.counter(CNT_LOOKUP) > 0 && bench.model.active_transactions() == 1, "the GetM was decided");
   check(bench.model.error_log().type == LOG_UE_KEY && bench.model.error_log().source == 0xFF,
         "logged as uncontained, type 12");
   auto lost = bench.model.uncontained_blocks();
   check(lost.size() == 2 && lost[0] == std::min(b0, b1) && lost[1] == std::max(b0, b1), "both blocks uncontained");
-  check(bench.model.record(b0).state == DirState::I && bench.model.region_blocks().empty(), "nothing tracks them");
+  check(bench.model.record(b0).state == DirState::I && bench.model.region_blocks() == std::vector<Addr>{c},
+        "nothing tracks them");
 
-  // The next lookup, one cycle later, still reads the lost key
+  // The next lookup, one cycle later, still reads the lost key but decides as usual
   Message gets = bench.request(OP_GETS, 6, d, 1);
   decide_at(bench, gets, bench.decision(gets, HIT_NONE), at + 1);
+  check(bench.failures.empty(), "the lookup one cycle after decides without reporting the key again");
   check(bench.model.counter(CNT_UNCORR) == 2, "the lookup one cycle after counts the way again");
-  redecide(bench, bench.decision(getm, HIT_NONE), at + 5);
-  check(bench.model.counter(CNT_UNCORR) == 2, "a lookup issued four cycles after reads the way clean");
   complete(bench, {{5, c}, {6, d}});
   finish("key copies lost, uncontained", bench);
 }
 
-// The lowest uncorrectable way goes first, whatever its kind
-void lowest_way_first() {
+// A lost key that is not reported, or a lookup that waits for it, is caught
+void key_loss_negative() {
+  {
+    Bench bench;
+    int set = 42;
+    Addr b0 = bench.addr(set, 0x50, 0);
+    own(bench, 2, b0, 1);
+    bench.model.inject(bench.cycle, set, 11, b0, true, 2, EccFault::Key);
+    bench.cycle += 2;
+    Message gets = bench.request(OP_GETS, 6, bench.addr(set, 0x52, 0), 1);
+    decide_at(bench, gets, bench.decision(gets, HIT_NONE), bench.cycle + 6);
+    check(failed_with(bench, "does not invalidate the lost key"), "a lookup that ignores a lost key is caught");
+  }
+  {
+    Bench bench;
+    int set = 42;
+    Addr b0 = bench.addr(set, 0x50, 0);
+    own(bench, 2, b0, 1);
+    bench.model.inject(bench.cycle, set, 11, b0, true, 2, EccFault::Key);
+    bench.cycle += 2;
+    Message gets = bench.request(OP_GETS, 6, b0, 1);
+    decide_at(bench, gets, key_loss(bench, gets), bench.cycle + 6);
+    check(bench.failures.empty(), "a GetS of a block of the lost entry decides as a miss");
+    check(bench.count(Port::Snoop) == 0, "no snoop to the former owner of the lost entry");
+  }
+  std::printf("%-44s %s\n", "lost key, checks that fire", "ok");
+}
+
+// A lookup that invalidates a lost key writes back no corrected way, so the next lookup counts it again
+void key_loss_takes_the_write_back() {
+  Bench bench;
+  int set = 47;
+  Addr lost = bench.addr(set, 0x50, 0);
+  Addr single = bench.addr(set, 0x51, 0);
+  own(bench, 2, lost, 1);
+  own(bench, 3, single, 1);
+  bench.model.inject(bench.cycle, set, 2, lost, true, 2, EccFault::Key);
+  bench.model.inject(bench.cycle, set, 5, single, true, 3, EccFault::Single);
+  bench.cycle += 2;
+  Message first = bench.request(OP_GETS, 6, bench.addr(set, 0x52, 0), 1);
+  decide_at(bench, first, key_loss(bench, first), bench.cycle + 6);
+  check(bench.model.counter(CNT_CORR) == 1 && bench.model.counter(CNT_UNCORR) == 1, "both errors counted");
+  Message second = bench.request(OP_GETS, 7, bench.addr(set, 0x53, 0), 1);
+  decide_at(bench, second, bench.decision(second, HIT_NONE), bench.cycle + 10);
+  check(bench.model.counter(CNT_CORR) == 2 && bench.model.counter(CNT_UNCORR) == 1,
+        "the corrected way is counted again and written back, the lost key is gone");
+  Message third = bench.request(OP_GETS, 8, bench.addr(set, 0x54, 0), 1);
+  decide_at(bench, third, bench.decision(third, HIT_NONE), bench.cycle + 10);
+  check(bench.model.counter(CNT_CORR) == 2, "the set reads clean");
+  complete(bench, {{6, first.addr}, {7, second.addr}, {8, third.addr}});
+  finish("lost key takes the write-back", bench);
+}
+
+// A lost key in a full set is counted as locked, so a request that needs a way takes a victim beside it
+void key_loss_full_set() {
+  Mode plain;
+  plain.rlog = 0;
+  Bench bench(plain);
+  int set = 46;
+  std::vector<Addr> blocks;
+  for (int way = 0; way < kWays; ++way) {
+    blocks.push_back(bench.addr(set, 0x100 + static_cast<uint32_t>(way)));
+    own(bench, way + 1, blocks.back(), 1);
+  }
+  check(bench.model.set_occupancy(set) == kWays, "set full");
+  bench.model.inject(bench.cycle, set, 2, blocks[2], false, -1, EccFault::Key);
+  bench.cycle += 2;
+  {
+    Bench copy = bench;
+    copy.model.on_failure([&copy](const std::string& text) { copy.failures.push_back(text); });
+    Message getm = copy.request(OP_GETM, 40, copy.addr(set, 0x200), 1);
+    decide_at(copy, getm, key_loss(copy, getm), copy.cycle + 6);
+    check(failed_with(copy, "names no victim"), "using the lost way for the new entry is caught");
+  }
+  {
+    Bench copy = bench;
+    copy.model.on_failure([&copy](const std::string& text) { copy.failures.push_back(text); });
+    Message getm = copy.request(OP_GETM, 40, copy.addr(set, 0x200), 1);
+    Decision d = key_loss(copy, getm);
+    d.evict = true;
+    d.victim_addr = blocks[2];
+    d.victim_owner = 3;
+    decide_at(copy, getm, d, copy.cycle + 6);
+    check(failed_with(copy, "not a valid entry"), "evicting the lost way is caught");
+  }
+  Message getm = bench.request(OP_GETM, 40, bench.addr(set, 0x200), 1);
+  Decision d = key_loss(bench, getm);
+  d.evict = true;
+  d.victim_addr = blocks[5];
+  d.victim_owner = 6;
+  decide_at(bench, getm, d, bench.cycle + 6);
+  check(bench.failures.empty(), "a victim beside the lost key is accepted");
+  check(bench.model.set_occupancy(set) == kWays - 1, "the lost way is free after the decision");
+  Bench::Sent sent = bench.send_all();
+  check(sent.snoops.size() == 1 && sent.snoops[0].addr == blocks[5], "one eviction snoop, none for the lost key");
+  bench.answer(sent);
+  bench.send_all();
+  bench.ack(OP_COMPACK, 40, getm.addr);
+  finish("lost key in a full set", bench);
+}
+
+// A set with a lost body and a lost key: one lookup recovers the body and invalidates the key
+void body_and_key_together() {
   Mode plain;
   plain.rlog = 0;
   {
@@ -1456,9 +1557,24 @@ void lowest_way_first() {
     bench.cycle += 2;
     Message msg = bench.request(OP_GETS, 9, bench.addr(set, 0x62), 1);
     decide_at(bench, msg, recovery(bench, msg, false, x, block_bit(x)), bench.cycle + 6);
-    check(failed_with(bench, "both key copies"), "recovering way 8 ahead of the lost key in way 3 is caught");
-    std::printf("%-44s %s\n", "higher uncorrectable way taken first", "ok");
+    check(failed_with(bench, "does not invalidate the lost key"), "a recovery that leaves the lost key is caught");
   }
+  {
+    Bench bench(plain);
+    int set = 43;
+    Addr x = bench.addr(set, 0x60);
+    Addr y = bench.addr(set, 0x61);
+    own(bench, 1, x, 1);
+    own(bench, 2, y, 1);
+    bench.model.inject(bench.cycle, set, 8, x, false, -1, EccFault::Body);
+    bench.model.inject(bench.cycle, set, 3, y, false, -1, EccFault::Key);
+    bench.cycle += 2;
+    Message msg = bench.request(OP_GETS, 9, bench.addr(set, 0x62), 1);
+    decide_at(bench, msg, key_loss(bench, msg), bench.cycle + 6);
+    check(failed_with(bench, "does not recover the lost body"), "deciding beside a lost body is caught");
+  }
+  std::printf("%-44s %s\n", "lost body and key, checks that fire", "ok");
+
   Bench bench(plain);
   int set = 43;
   Addr x = bench.addr(set, 0x60);
@@ -1472,14 +1588,14 @@ void lowest_way_first() {
   Addr z = bench.addr(set, 0x62);
   Message msg = bench.request(OP_GETS, 9, z, 1);
   uint64_t at = bench.cycle + 6;
-  bench.model.request(at - 5, msg);
-  bench.model.decide(at, key_loss(bench, msg));
-  bench.model.decide(at + 1, recovery(bench, msg, false, x, block_bit(x)));
-  bench.cycle = at + 2;
-  check(bench.failures.empty(), "the lost key first, then the lost body, one lookup each");
-  check(bench.model.counter(CNT_UNCORR) == 2, "both lookups counted");
-  check(bench.model.error_log().type == LOG_UE_KEY && bench.model.error_log().logged == 2,
-        "both logged, the first as type 12");
+  Decision both = recovery(bench, msg, false, x, block_bit(x));
+  both.uncontained = true;
+  decide_at(bench, msg, both, at);
+  check(bench.failures.empty(), "one lookup recovers the body and invalidates the key");
+  check(bench.model.counter(CNT_UNCORR) == 1, "counted once");
+  check(bench.model.error_log().type == LOG_UE_KEY && bench.model.error_log().logged == 1, "logged once as type 12");
+  auto lost = bench.model.uncontained_blocks();
+  check(lost.size() == 1 && lost[0] == y, "the lost key's block is uncontained");
   auto snoops = bench.model.expectations(Port::Snoop);
   check(snoops.size() == 128 && snoops[0].msg.mask == block_bit(x) && snoops[0].msg.addr == x,
         "block recovery BackInvs carry the block's bit");
@@ -1499,7 +1615,7 @@ void lowest_way_first() {
   }
   bench.model.decide(bench.cycle++, bench.decision(msg, HIT_NONE));
   complete(bench, {{9, z}});
-  finish("lowest uncorrectable way first", bench);
+  finish("lost body and key in one lookup", bench);
 }
 
 // Checks of the model that must fire, and the tracker shortage that excuses a lookup
@@ -1513,7 +1629,7 @@ void uncorrectable_negative() {
     bench.cycle += 2;
     Message msg = bench.request(OP_GETS, 9, bench.addr(set, 0x71, 0), 1);
     decide_at(bench, msg, bench.decision(msg, HIT_NONE), bench.cycle + 6);
-    check(failed_with(bench, "neither recovers"), "a decision that ignores an uncorrectable body is caught");
+    check(failed_with(bench, "does not recover the lost body"), "a decision that ignores an uncorrectable body is caught");
   }
   {
     Bench bench;
@@ -1531,7 +1647,7 @@ void uncorrectable_negative() {
     int set = 44;
     Message msg = bench.request(OP_GETS, 9, bench.addr(set, 0x71, 0), 1);
     decide_at(bench, msg, key_loss(bench, msg), bench.cycle + 6);
-    check(failed_with(bench, "knows none"), "a lost way where nothing was injected is caught");
+    check(failed_with(bench, "knows no lost key"), "a lost way where nothing was injected is caught");
   }
   {
     Bench bench;
@@ -1698,6 +1814,58 @@ void recovery_in_flush_walk() {
   finish("recovery in the flush walk", bench);
 }
 
+// Flush steps invalidate lost keys beside their evictions, and a lost key can outlast the mode change
+void lost_keys_in_flush_walk() {
+  Bench bench;
+  int set = 51;
+  Addr first = bench.addr(set, 0x10, 1);
+  Addr second = bench.addr(set, 0x12, 0);
+  Addr kept = bench.addr(set, 0x11, 2);
+  own(bench, 1, first, 1);
+  own(bench, 3, second, 1);
+  own(bench, 2, kept, 1);
+  bench.model.inject(bench.cycle, set, 4, first, true, 1, EccFault::Key);
+  bench.model.inject(bench.cycle, set, 9, second, true, 3, EccFault::Key);
+  bench.cycle += 2;
+  Mode next;
+  next.rlog = 2;
+  check(bench.model.mode_write(bench.cycle++, next, false), "MODE write accepted");
+  bench.model.tick(bench.cycle += 4);
+  check(bench.count(Port::Snoop) == 1 && bench.model.counter(CNT_DIRINV) == 1, "one flush eviction planned");
+
+  // The step of the set invalidates the lowest lost key and evicts the other entry
+  Decision step = flush_step(set, true, region_base(kept, 3), 2);
+  step.uncontained = true;
+  bench.model.decide(bench.cycle += 6, step);
+  check(bench.failures.empty(), "flush step beside a lost key accepted");
+  check(bench.model.uncontained_blocks().size() == 2, "both lost entries are uncontained");
+  bench.model.decide(bench.cycle += 4, flush_step(set + 1, false, 0, 0));
+  check(bench.failures.size() == 1 && failed_with(bench, "does not hold"), "a step naming no entry is still caught");
+  bench.failures.clear();
+
+  // The set counts as empty with the second lost key left in it
+  for (const auto& exp : bench.model.expectations(Port::Snoop)) {
+    Message msg = send_flush_snoop(bench, exp, 20, bench.cycle++);
+    bench.ack_raw(OP_INVACK, 2, 20, bench.gens[20], msg.addr, msg.mask);
+  }
+  check(bench.model.active_transactions() == 0, "every flush transaction retired");
+  LlcCommand flush;
+  flush.op = LLC_FLUSH;
+  bench.model.llc_request(bench.cycle++, flush);
+  bench.model.flush_done(bench.cycle++);
+  check(bench.model.commit(bench.cycle++), "the mode commits");
+  check(bench.model.set_occupancy(set) == 1, "the second lost key outlasts the mode change");
+
+  // A later lookup of the set invalidates it and decides its own request
+  Addr fresh = bench.addr(set, 0x30, 1);
+  Message getm = bench.request(OP_GETM, 7, fresh, 1);
+  decide_at(bench, getm, key_loss(bench, getm), bench.cycle + 6);
+  check(bench.failures.empty(), "the lookup after the mode change invalidates the lost key");
+  check(bench.model.set_occupancy(set) == 1, "only the new entry is left");
+  complete(bench, {{7, fresh}});
+  finish("lost keys in the flush walk", bench);
+}
+
 // A region whose block is being recovered locks the owner's region entry, so a foldable victim is evicted
 void fold_target_under_recovery() {
   Bench bench;
@@ -1827,10 +1995,14 @@ int main() {
   recovery_full_region();
   recovery_behind_grant();
   key_loss_uncontained();
-  lowest_way_first();
+  key_loss_negative();
+  key_loss_full_set();
+  key_loss_takes_the_write_back();
+  body_and_key_together();
   uncorrectable_negative();
   request_answers_after_snoop();
   recovery_in_flush_walk();
+  lost_keys_in_flush_walk();
   fold_target_under_recovery();
   owner_get_after_recovery();
   std::printf("%d checks, %d failed\n", g_checks, g_errors);
