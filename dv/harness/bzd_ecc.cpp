@@ -156,6 +156,9 @@ class RecoveryWatch {
 
   int recover_traces = 0;
   int uncontained_traces = 0;
+  int both_traces = 0;
+  int key_decided_traces = 0;
+  int key_flush_traces = 0;
   uint64_t first_recover = 0;
   uint64_t snoops = 0;
   std::map<std::pair<int, int>, Recovery> backinvs;
@@ -198,15 +201,23 @@ class RecoveryWatch {
  private:
   void decision(const Decision& d) {
     if (d.recover || d.uncontained) {
+      const char* found = d.recover && d.uncontained ? "a recovery and an uncontained key loss"
+                          : d.recover                ? "a recovery"
+                                                     : "an uncontained key loss";
+      const char* request = !is_request(d.opcode) ? (d.evict ? ", flush step with an eviction" : ", flush step")
+                            : d.parked            ? ", its request waits"
+                                                  : ", its request is decided";
       std::printf("  cycle %llu: lookup of set %d by %s from core %d reports %s%s\n", (unsigned long long)env_.cycle(),
-                  d.set, opcode_name(d.opcode), d.src, d.recover ? "a recovery" : "an uncontained key loss",
-                  d.parked ? ", its request waits" : "");
-      if (is_request(d.opcode) && !d.parked) {
-        env_.fail("the lookup that found a lost entry also decided its request: " + d.str());
+                  d.set, opcode_name(d.opcode), d.src, found, request);
+      if (d.recover && is_request(d.opcode) && !d.parked) {
+        env_.fail("the lookup that started a recovery also decided its request: " + d.str());
       }
     }
     if (d.recover && !recover_traces++) first_recover = env_.cycle();
     if (d.uncontained) ++uncontained_traces;
+    if (d.recover && d.uncontained) ++both_traces;
+    if (d.uncontained && !d.recover && is_request(d.opcode) && !d.parked) ++key_decided_traces;
+    if (d.uncontained && !is_request(d.opcode)) ++key_flush_traces;
     if (on_decision) on_decision(d);
   }
 
@@ -399,7 +410,8 @@ bool key_copy(uint64_t seed, ArrayWord copy) {
   return finish_race(env, Covers(), what);
 }
 
-// Both key copies lost: the way is invalidated, nothing is sent and the blocks stay untracked
+// Both key copies lost: the lookup invalidates the way and decides its own request, nothing is sent and the
+// blocks stay untracked
 
 bool key_lost(uint64_t seed) {
   const char* what = "two bits in both key copies of a region entry";
@@ -421,10 +433,13 @@ bool key_lost(uint64_t seed) {
   // A GetS of the shared block needs no new way, so the lost way must stay invalid
   env.caches[6]->load(shared);
   env.drain();
-  std::printf("  %d lookups reported the loss, %llu snoops sent since the injection\n", watch.uncontained_traces,
-              (unsigned long long)(watch.snoops - snoops));
+  std::printf("  %d lookups reported the loss, %d of them decided their request, %llu snoops sent since the "
+              "injection\n",
+              watch.uncontained_traces, watch.key_decided_traces, (unsigned long long)(watch.snoops - snoops));
   if (watch.uncontained_traces != 1) env.fail("expected one lookup to report the lost key");
+  if (watch.key_decided_traces != 1) env.fail("the lookup that reported the lost key did not decide its GetS");
   if (watch.snoops != snoops) env.fail("a snoop was sent for a lost key");
+  expect_state(env, 6, shared, LineState::S, "requester beside the lost key");
   expect_ecc(env, before, {0, 1, 0, BZD_ELOG_UE_KEY, 1}, "after the lookup");
   expect_invalidated(env, set, way, entry, false, "after the lookup");
   std::string lost;
@@ -436,6 +451,147 @@ bool key_lost(uint64_t seed) {
   }
   lookup_elsewhere(env, 20, set, 0x44);
   expect_ecc(env, before, {0, 1, 0, BZD_ELOG_UE_KEY, 1}, "after a later lookup");
+  return finish_race(env, Covers(), what);
+}
+
+// A lost key in a full set counts as locked: the lookup that invalidates it takes a victim for its own request
+
+bool key_full_set(uint64_t seed) {
+  const char* what = "lost key in a full set";
+  std::printf("-- %s\n", what);
+  Env env(race_knobs(), seed, "ecc_key_full_set");
+  if (!start_race(env)) return false;
+  RecoveryWatch watch(env);
+  int set = 232;
+  std::vector<Addr> bases;
+  for (int owner = 0; owner < kWays; ++owner) {
+    bases.push_back(make_region(env, 40 + owner, set, static_cast<uint32_t>(0x70 + owner), 1)[0]);
+  }
+  if (env.model.set_occupancy(set) != kWays) env.fail("setup: set " + std::to_string(set) + " is not full");
+  int way = locate(env, set, bases[3], true, 43);
+  WayContents entry = env.peek_way(set, way);
+  clear_log(env);
+  EccRegisters before = read_ecc_registers(env);
+  uint64_t snoops = watch.snoops;
+  bool evicted = false;
+  watch.on_decision = [&](const Decision& d) {
+    if (d.uncontained && is_request(d.opcode) && !d.parked) evicted = d.evict || d.fold;
+  };
+  env.inject(set, way, EccFault::Key);
+
+  // A store of a new region needs a way, and the lost way is not free to the lookup that invalidates it
+  Addr fresh = env.address(set, 0x90, 0);
+  env.caches[70]->store(fresh);
+  env.drain();
+  std::printf("  %d lookups reported the loss, %d decided their request, with an eviction %d, %llu snoops sent\n",
+              watch.uncontained_traces, watch.key_decided_traces, evicted,
+              (unsigned long long)(watch.snoops - snoops));
+  if (watch.uncontained_traces != 1) env.fail("expected one lookup to report the lost key");
+  if (watch.key_decided_traces != 1) env.fail("the lookup that reported the lost key did not decide its GetM");
+  if (!evicted) env.fail("the lookup beside the lost key did not take a victim for its new entry");
+  expect_ecc(env, before, {0, 1, -1, BZD_ELOG_UE_KEY, 1}, "after the store");
+  expect_invalidated(env, set, way, entry, false, "after the store");
+  expect_state(env, 70, fresh, LineState::M, "requester beside the lost key");
+  expect_state(env, 43, bases[3], LineState::M, "owner of an untracked block");
+  if (!env.exempt(bases[3])) env.fail("the model does not list " + hex(bases[3]) + " among the uncontained blocks");
+  return finish_race(env, Covers(), what);
+}
+
+// A lost body and a lost key in one set: one lookup recovers the body and invalidates the key, and its request
+// waits for the recovery
+
+bool key_beside_body(uint64_t seed) {
+  const char* what = "lost body and lost key in one set";
+  std::printf("-- %s\n", what);
+  Env env(race_knobs(), seed, "ecc_key_beside_body");
+  if (!start_race(env)) return false;
+  RecoveryWatch watch(env);
+  int set = 234;
+  std::vector<Addr> bases;
+  std::vector<int> ways;
+  for (int owner = 0; owner < 3; ++owner) {
+    bases.push_back(make_region(env, 60 + owner, set, static_cast<uint32_t>(0x30 + owner), 1)[0]);
+    ways.push_back(locate(env, set, bases.back(), true, 60 + owner));
+  }
+  WayContents lost_key = env.peek_way(set, ways[0]);
+  WayContents lost_body = env.peek_way(set, ways[2]);
+  clear_log(env);
+  EccRegisters before = read_ecc_registers(env);
+  bool waited = false;
+  watch.on_decision = [&](const Decision& d) {
+    if (d.recover && d.uncontained) waited = d.parked || !is_request(d.opcode);
+  };
+  env.inject(set, ways[2], EccFault::Body);
+  env.inject(set, ways[0], EccFault::Key);
+
+  Addr waiter = env.address(set, 0x38, 0);
+  env.caches[20]->load(waiter);
+  env.drain();
+  std::printf("  %d lookups with both, %d recoveries, %d lost keys reported\n", watch.both_traces,
+              watch.recover_traces, watch.uncontained_traces);
+  if (watch.both_traces != 1 || watch.recover_traces != 1 || watch.uncontained_traces != 1) {
+    env.fail("expected one lookup to recover the body and invalidate the key together");
+  }
+  if (!waited) env.fail("the request of the lookup that recovered was decided in that lookup");
+  watch.check(bases[2], region_group_mask(bases[2], 3), 1, what);
+  expect_ecc(env, before, {0, 1, kCores, BZD_ELOG_UE_KEY, 1}, "after the recovery");
+  expect_invalidated(env, set, ways[0], lost_key, true, "the lost key after the recovery");
+  expect_invalidated(env, set, ways[2], lost_body, true, "the lost body after the recovery");
+  expect_given_up(env, 62, {bases[2]}, "owner after the recovery");
+  expect_state(env, 60, bases[0], LineState::M, "owner of an untracked block");
+  expect_state(env, 61, bases[1], LineState::M, "owner of the way without an error");
+  expect_state(env, 20, waiter, LineState::E, "requester after the recovery");
+  return finish_race(env, Covers(), what);
+}
+
+// Lost keys met by the flush walk are invalidated beside its evictions or left for later lookups, which
+// invalidate them after the mode change
+
+bool key_flush(uint64_t seed) {
+  const char* what = "lost keys in the flush walk";
+  std::printf("-- %s\n", what);
+  Env env(race_knobs(), seed, "ecc_key_flush");
+  if (!start_race(env)) return false;
+  RecoveryWatch watch(env);
+  int set = 236;
+  std::vector<Addr> bases;
+  std::vector<int> ways;
+  for (int owner = 0; owner < 3; ++owner) {
+    bases.push_back(make_region(env, 80 + owner, set, static_cast<uint32_t>(0x40 + owner), 2)[0]);
+    ways.push_back(locate(env, set, bases.back(), true, 80 + owner));
+  }
+  std::vector<WayContents> entries;
+  for (int way : ways) entries.push_back(env.peek_way(set, way));
+  clear_log(env);
+  EccRegisters before = read_ecc_registers(env);
+  env.inject(set, ways[0], EccFault::Key);
+  env.inject(set, ways[1], EccFault::Key);
+
+  Mode next = env.model.mode();
+  next.rlog = 2;
+  if (!env.change_mode(next)) {
+    std::printf("FAIL %s: the mode change did not complete\n", what);
+    return false;
+  }
+  int by_walk = watch.key_flush_traces;
+  std::printf("  %d lost keys invalidated by the flush walk, %d left in the set\n", by_walk, 2 - by_walk);
+  if (by_walk < 1) env.fail("the flush step that evicted the other entry of the set did not invalidate a lost key");
+  if (watch.uncontained_traces != by_walk) env.fail("a request lookup reported a lost key during the mode change");
+  expect_given_up(env, 82, {bases[2], bases[2] + 1}, "owner of the evicted region");
+
+  // A request into the set after the mode change invalidates what the walk left and is decided beside it
+  Addr fresh = env.address(set, 0x48, 0);
+  env.caches[21]->load(fresh);
+  env.drain();
+  std::printf("  %d lost keys reported in all, %d by decided requests\n", watch.uncontained_traces,
+              watch.key_decided_traces);
+  if (watch.uncontained_traces != 2) env.fail("expected two lookups in all to report a lost key");
+  if (watch.key_decided_traces != 2 - by_walk) env.fail("the request after the mode change did not report the key");
+  expect_ecc(env, before, {0, 2, -1, BZD_ELOG_UE_KEY, -1, true}, "after the mode change and a request");
+  expect_invalidated(env, set, ways[0], entries[0], true, "the first lost key");
+  expect_invalidated(env, set, ways[1], entries[1], true, "the second lost key");
+  expect_state(env, 80, bases[0], LineState::M, "owner of an untracked block");
+  expect_state(env, 81, bases[1], LineState::M, "owner of an untracked block");
   return finish_race(env, Covers(), what);
 }
 
@@ -892,7 +1048,8 @@ std::vector<RaceTest> ecc_tests() {
        }},
       {"ecc_key_copy", [](uint64_t seed) { return key_copy(seed, ArrayWord::KeyA) & key_copy(seed, ArrayWord::KeyB); }},
       {"ecc_invalid_body", invalid_body},
-      {"ecc_key_lost", key_lost},
+      {"ecc_key_lost",
+       [](uint64_t seed) { return key_lost(seed) & key_full_set(seed) & key_beside_body(seed) & key_flush(seed); }},
       {"ecc_body_block", [](uint64_t seed) { return body_block(seed, false) & body_block(seed, true); }},
       {"ecc_full_region", full_region},
       {"ecc_several_ways", several_ways},
