@@ -275,6 +275,21 @@ stop.
 A message whose head was accepted earlier is received to its tail, and the
 model does not start the flush while such a message is open.
 
+Uncorrectable errors
+^^^^^^^^^^^^^^^^^^^^
+
+The harness tells the model of every fault that it injects. A lookup of the
+set issued after the injection must then recover the lowest lost body and
+invalidate the lowest lost key, both in one decision when the set holds both.
+An entry whose key copies a lookup reads as lost is marked in the model. It
+matches no request, it is never a legal victim and it still fills its way, so
+the decision that invalidates it must take a victim when its new entry does
+not fit beside it. The entry is removed once that decision has been checked.
+Its blocks are uncontained from the first lookup that reads the loss. The
+flush walk leaves marked entries in their sets, and a later lookup of the set
+must invalidate them. A lookup that invalidates a lost key writes back no
+corrected way, but the scrub start still advances.
+
 ``dv/model/test_ref_model.cpp`` runs the rows of the Requests table, the
 ingress and acknowledgement screening, evictions, folds, pacing and the mode
 sequence against outcomes typed from the specification. It also plays a slice
@@ -696,11 +711,22 @@ Case                     Fault                               What must happen
 ``ecc_invalid_body``     two body bits of an invalid way     Counted as corrected (type 10) and cleared by the
                                                              write-back.
 ``ecc_key_lost``         both key copies of a region entry   The lookup of the set's block entry reports the
-                         beside a block entry S              loss, its request waits, and no snoop is sent.
+                         beside a block entry S              loss and decides its GetS, and no snoop is sent.
                                                              CNT_UNCORR adds 1, type 12, IRQ_STATUS bit 3. The
                                                              way reads invalid, the owner keeps its blocks in M
                                                              and the model lists them as uncontained. A later
                                                              lookup adds nothing.
+``ecc_key_lost``         both key copies of one of 16        A store of a new region reports the loss and is
+                         region entries of a full set        decided in the same lookup with a victim, because
+                                                             the lost way counts as locked. The lost way then
+                                                             reads invalid.
+``ecc_key_lost``         both key copies of one region       One lookup reports the recovery and the lost key
+                         entry and the body of another, in   together, and its GetS waits for the recovery and
+                         a set of three                      then gets E. CNT_UNCORR adds at least 1.
+``ecc_key_lost``         both key copies of two of three     The flush step that evicts the third entry
+                         region entries, before a change     invalidates at least one lost key. What the walk
+                         to region size 4                    leaves is invalidated by the first request of the
+                                                             set after the change, which is decided beside it.
 ``ecc_body_block``       the body of a block entry S with    One recovery: one BackInv to each core with the
                          four sharers, and of one in EM      block's bit, 128 InvAcks and, for the dirty block,
                          whose owner holds it dirty          one WbData. CNT_UNCORR adds 1 and CNT_DIRINV 128,
@@ -740,8 +766,9 @@ Case                     Fault                               What must happen
 ======================== =================================== ==================================================
 
 Every recovery must send its first BackInv no sooner than 512 cycles after
-the lookup that started it, and a lookup that starts a recovery or reports a
-lost key must leave its request waiting.
+the lookup that started it, and a lookup that starts a recovery must leave its
+request waiting. A lookup that reports only a lost key decides its request.
+The four ``ecc_key_lost`` rows run in one entry of the harness.
 
 ``top_ecc_random`` runs the traffic of ``top_random`` (loads, stores and
 evictions, 1% hostile messages, LLC backpressure, late credits and skewed
