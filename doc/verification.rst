@@ -463,7 +463,10 @@ top_errors             1          error log one event at a time (reserved opcode
                                   in drops, refused MODE write) with type, source,
                                   address, ERR_COUNT and overflow; W1C clear of
                                   the log and of IRQ_STATUS; IRQ_EN per class;
-                                  counter clear by write; unmapped offsets
+                                  counter clear by write; unmapped offsets;
+                                  InvAck, FwdAck and FwdData sent with a live
+                                  tracker ahead of their snoop, which snoop
+                                  credits held back 150 cycles keep in the slice
 top_suite_r1           1 2        ``random`` and the ``directed`` cases in plain   passes     
                                   sparse mode (MODE 0x20), set through the mode
                                   sequence after reset

@@ -10,6 +10,7 @@
 #include <numeric>
 #include <string>
 
+#include "bzd_answers.h"
 #include "bzd_cover.h"
 #include "bzd_ecc.h"
 #include "bzd_env.h"
@@ -1177,6 +1178,7 @@ std::vector<TestCase> tests() {
   for (const auto& test : compress_tests()) list.push_back({test.name, test.run});
   for (const auto& test : register_tests()) list.push_back({test.name, test.run});
   for (const auto& test : ecc_tests()) list.push_back({test.name, test.run});
+  for (const auto& test : answer_tests()) list.push_back({test.name, test.run});
   return list;
 }
 
@@ -1191,7 +1193,7 @@ const std::map<std::string, std::vector<std::string>>& groups() {
       {"early_invack", {"race_early_invack"}},
       {"throughput", {"throughput"}},
       {"modes", {"mode_registers", "mode_reset", "mode_flush_paced", "mode_traffic"}},
-      {"errors", {"error_log"}},
+      {"errors", {"error_log", "early_answers"}},
       {"suite", {"random", "same_set", "same_block", "retry_full", "compack_first", "hostile_puts",
                  "duplicate_acks"}},
       {"quiet", {"random_quiet"}},
