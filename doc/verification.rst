@@ -529,7 +529,8 @@ tracker_fields         1          acknowledgement fields that a tracker must    
 
 dv/known_issues.txt lists the mutant ``m12`` (see the mutants document), which
 no test can catch, and ``top_ecc_recovery`` and ``top_ecc_random``, which
-fail while the slice does not recover lost entries.
+fail because no recovery waits 512 cycles after its decision before its first
+BackInv.
 
 The six mode suites at two seeds add about ten minutes of CPU time to
 ``make test``, about two minutes on 8 cores.
