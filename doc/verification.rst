@@ -100,9 +100,13 @@ events and log records. The model learns which tracker retired from
 retires exactly once and that its count reaches zero at most once.
 
 The test ``tracker_unit`` runs the directed cases, resets the unit, and then
-runs constrained random traffic in five phases (short acknowledgements, long
+runs constrained random traffic in six phases (short acknowledgements, long
 ones, a reset in mid-traffic with an acknowledgement in the first cycle after
-it, one hot set, and 3% hostile acknowledgements with a slow follow-up sink).
+it, one hot set, 3% hostile acknowledgements with a slow follow-up sink, and
+tracker pressure with long acknowledgements and most requests needing a way).
+The testbench runs the real pacer against the unit's recovery hold, and
+random traffic starts recoveries in slot 0 over whatever locks are active,
+except in the hot-set and pressure phases.
 ``+test=directed`` or ``+test=random`` runs one half, ``+cycles=N`` sets the
 random length and ``+verbose`` prints every model event.
 
@@ -120,7 +124,16 @@ duplicate InvAck after reuse      the old generation is rejected and the new use
                                   still waits for that core
 region and block victims          region acks only from the owner and only for
                                   pending blocks
-recovery                          retirement after the 128th InvAck
+recovery at every region size     one BackInv per core with the block or region
+                                  mask, the first no sooner than 512 cycles after
+                                  the allocation, WbData of several blocks of the
+                                  mask from one core, retirement after the 128th
+                                  InvAck and not the 127th
+recovery hold                     no BackInv while an older request, region
+                                  victim or recovery locks one of its blocks, no
+                                  hold behind a younger victim
+early answers of a request        an InvAck, FwdAck or FwdData before its snoop
+                                  report is rejected, the real one accepted
 park behind a retiring tracker    issued within a few cycles, never lost, for
                                   parks 0 to 4 cycles after the CompAck
 wake by tracker, set and free     no early wake, ``rq_hold_new`` while the oldest
@@ -192,6 +205,15 @@ fold then lookup                  the lookup finds the folded block (R) after th
                                   fold, and the fold sends nothing
 miss then miss in a locked set    the second miss never evicts the first one's way
 ================================= ==================================================
+
+The test ``lookup_recover`` runs the same testbench on lost entries, which it
+makes by flipping bits in the macro models: lost bodies of block and region
+entries found by a request, a Put and a flush step, four and two lost ways of
+one set taken lowest first at gaps 1 and 2, a recovery with no spare tracker,
+a lost key with a hard fault and a corrected way beside it, a way locked by a
+tracker, and a PutM or GetS one to four cycles behind a recovery. Its own
+testbench ties the recovery hold low, so the hold is tested in
+``tracker_unit`` and at the top level.
 
 The rates below were measured on the simulator with seed 1.
 
@@ -1029,14 +1051,15 @@ contracts from the microarchitecture notes.
 * The S3 search result and every allocation made while the lookup is in S2 to
   S4 mark it as a conflict, as the lock broadcast does. A lookup with a
   conflict parks. Any lookup may also park without one.
-* Slot 0 is a request tracker on the lookup's own block. Slot 1 is used only
-  with slot 0, holds a block victim, a region victim or a recovery with the
+* Slot 0 is a request tracker on the lookup's own block, or a recovery, which
+  a lookup may start whatever the locks, with no follow-up and no CompAck, and
+  whose lookup then parks and allocates nothing else. Slot 1 is used only
+  with a request in slot 0, holds a block victim or a region victim with the
   lock grain of its kind, no follow-up and no CompAck, and never locks the
   request's own block. An allocation takes no more trackers than
   ``free_count`` shows.
 * A victim lock is taken only where the way locks allow it (a block without a
-  block lock, a region without a recovery lock or a victim of the same owner,
-  and a recovery region without any region lock).
+  block lock, and a region without a victim of the same owner).
 * Every allocation's count equals its pending targets (cores, or blocks of a
   region victim).
 * The region size is at most 16 blocks and changes only while the unit is idle
@@ -1066,11 +1089,17 @@ k-induction holds in every reachable state.
 ============ ====================================================== ====================
 Task         Property                                               Result
 ============ ====================================================== ====================
-``locks``    At most one active block lock on any block. At most    16 cycles
-             one recovery lock on any region, never beside a region
-             victim lock, and at most one region victim lock per
-             owner. Block and owner are chosen freely for the
-             trace.
+``locks``    Apart from recoveries, at most one active block lock   13 cycles
+             on any block, and at most one region victim lock per
+             owner. No request tracker younger than an active
+             recovery locks one of the recovery's blocks. Block,
+             owner and recovery are chosen freely for the trace,
+             and only recoveries that lock the chosen block are
+             started.
+``hold``     The hold of a chosen recovery is set while an older    10 cycles
+             tracker whose lock shares a block with it is active,
+             and is set otherwise only in the cycle after its
+             allocation or after such a tracker was last active.
 ``count``    For any tracker, a count decrements only when it is    12 cycles, snooped
              not zero and exactly once per accepted InvAck or       cores 0 to 7
              FwdAck. Once zero it stays zero, and the tracker
@@ -1127,7 +1156,8 @@ Fault        File                    Faulty line                                
 ``locks``    bzd_tracker_search.sv   ``block_match`` requires ``region_lock``    10, two block locks
 ``count``    bzd_tracker_screen.sv   an accepted FwdData also decrements         7, count steps down
 ``ack``      bzd_tracker_screen.sv   ``entry_live`` ignores the generation       6, late ack accepted
-``ack_sent`` bzd_tracker_screen.sv   a recovery ignores ``sent_cores``           6, early InvAck taken
+``ack_sent`` bzd_tracker_screen.sv   a request tracker ignores ``sent_cores``    see Results
+``hold``     bzd_tracker_hold.sv     the overlap ignores the older lock's size   see Results
 ``retry``    bzd_retry_queue.sv      a new entry's older set is ``~used``        7, entry in flight
 ``progress`` bzd_retry_queue.sv      a set wake also needs the tracker id        8, entry still waits
 ============ ======================= =========================================== =====================

@@ -12,11 +12,11 @@ FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc bitwuzla perl timeout
 FORMAL_RTL := $(filter-out %_chk.sv,$(wildcard rtl/tracker/*.sv))
 
 # Proofs on the unchanged unit, each a task of the .sby file
-FORMAL_PROOFS := locks count ack retry progress
+FORMAL_PROOFS := locks hold count ack retry progress
 
 # Planted faults: the file, the line as written, the faulty line and the task that must fail
 # (the fault's own name when not given). Each is applied to a copy of the unit.
-FORMAL_FAULTS := locks count ack ack_sent retry progress
+FORMAL_FAULTS := locks count ack ack_sent retry progress hold
 
 FAULT_locks_FILE := bzd_tracker_search.sv
 FAULT_locks_FROM := assign block_match[i] = active[i] && !trk[i].region_lock
@@ -32,6 +32,9 @@ FAULT_ack_sent_FILE := bzd_tracker_screen.sv
 FAULT_ack_sent_FROM := assign open_cores[t] = trk[t].pending_cores & sent_cores[t];
 FAULT_ack_sent_TO := assign open_cores[t] = (trk[t].kind == TRK_REQ) ? trk[t].pending_cores : (trk[t].pending_cores & sent_cores[t]);
 FAULT_ack_sent_TASK := ack_bmc
+FAULT_hold_FILE := bzd_tracker_hold.sv
+FAULT_hold_FROM := bzd_region_hit(trk[i].addr, fresh_addr, care & fresh_care);
+FAULT_hold_TO := bzd_region_hit(trk[i].addr, fresh_addr, fresh_care);
 FAULT_retry_FILE := bzd_retry_queue.sv
 FAULT_retry_FROM := older[e] <= used;
 FAULT_retry_TO := older[e] <= ~used;
