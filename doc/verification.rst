@@ -538,21 +538,19 @@ top_registers          1          response-in framing and rejected responses,   
 top_ecc                1          single-bit and one-copy key errors corrected,    passes
                                   counted and written back, a lost body in an
                                   invalid way (see ECC tests)
-top_ecc_recovery       1          lost keys, lost bodies of block and region       fails
+top_ecc_recovery       1          lost keys, lost bodies of block and region       passes
                                   entries, the full dirty 16-block region (R7),
                                   several lost ways of one set, a locked entry,
                                   recovery beside a grant in flight (D4), a PutM
                                   across a recovery, a flush step
-top_ecc_random         1 2        the traffic of ``top_random`` with errors of     fails
+top_ecc_random         1 2        the traffic of ``top_random`` with errors of     passes
                                   every kind injected into quiet sets
 tracker_fields         1          acknowledgement fields that a tracker must       passes
                                   ignore (unused masks)
 ====================== ========== ================================================ ===========
 
 dv/known_issues.txt lists the mutant ``m12`` (see the mutants document), which
-no test can catch, and ``top_ecc_recovery`` and ``top_ecc_random``, which
-fail because no recovery waits 512 cycles after its decision before its first
-BackInv.
+no test can catch.
 
 The six mode suites at two seeds add about ten minutes of CPU time to
 ``make test``, about two minutes on 8 cores.
