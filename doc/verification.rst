@@ -297,6 +297,21 @@ stop.
 A message whose head was accepted earlier is received to its tail, and the
 model does not start the flush while such a message is open.
 
+Uncorrectable errors
+^^^^^^^^^^^^^^^^^^^^
+
+The harness tells the model of every fault that it injects. A lookup of the
+set issued after the injection must then recover the lowest lost body and
+invalidate the lowest lost key, both in one decision when the set holds both.
+An entry whose key copies a lookup reads as lost is marked in the model. It
+matches no request, it is never a legal victim and it still fills its way, so
+the decision that invalidates it must take a victim when its new entry does
+not fit beside it. The entry is removed once that decision has been checked.
+Its blocks are uncontained from the first lookup that reads the loss. The
+flush walk leaves marked entries in their sets, and a later lookup of the set
+must invalidate them. A lookup that invalidates a lost key writes back no
+corrected way, but the scrub start still advances.
+
 ``dv/model/test_ref_model.cpp`` runs the rows of the Requests table, the
 ingress and acknowledgement screening, evictions, folds, pacing and the mode
 sequence against outcomes typed from the specification. It also plays a slice
@@ -470,7 +485,10 @@ top_errors             1          error log one event at a time (reserved opcode
                                   in drops, refused MODE write) with type, source,
                                   address, ERR_COUNT and overflow; W1C clear of
                                   the log and of IRQ_STATUS; IRQ_EN per class;
-                                  counter clear by write; unmapped offsets
+                                  counter clear by write; unmapped offsets;
+                                  InvAck, FwdAck and FwdData sent with a live
+                                  tracker ahead of their snoop, which snoop
+                                  credits held back 150 cycles keep in the slice
 top_suite_r1           1 2        ``random`` and the ``directed`` cases in plain   passes     
                                   sparse mode (MODE 0x20), set through the mode
                                   sequence after reset
@@ -520,20 +538,19 @@ top_registers          1          response-in framing and rejected responses,   
 top_ecc                1          single-bit and one-copy key errors corrected,    passes
                                   counted and written back, a lost body in an
                                   invalid way (see ECC tests)
-top_ecc_recovery       1          lost keys, lost bodies of block and region       fails
+top_ecc_recovery       1          lost keys, lost bodies of block and region       passes
                                   entries, the full dirty 16-block region (R7),
                                   several lost ways of one set, a locked entry,
                                   recovery beside a grant in flight (D4), a PutM
                                   across a recovery, a flush step
-top_ecc_random         1 2        the traffic of ``top_random`` with errors of     fails
+top_ecc_random         1 2        the traffic of ``top_random`` with errors of     passes
                                   every kind injected into quiet sets
 tracker_fields         1          acknowledgement fields that a tracker must       passes
                                   ignore (unused masks)
 ====================== ========== ================================================ ===========
 
 dv/known_issues.txt lists the mutant ``m12`` (see the mutants document), which
-no test can catch, and ``top_ecc_recovery`` and ``top_ecc_random``, which
-fail while the slice does not recover lost entries.
+no test can catch.
 
 The six mode suites at two seeds add about ten minutes of CPU time to
 ``make test``, about two minutes on 8 cores.
@@ -718,11 +735,22 @@ Case                     Fault                               What must happen
 ``ecc_invalid_body``     two body bits of an invalid way     Counted as corrected (type 10) and cleared by the
                                                              write-back.
 ``ecc_key_lost``         both key copies of a region entry   The lookup of the set's block entry reports the
-                         beside a block entry S              loss, its request waits, and no snoop is sent.
+                         beside a block entry S              loss and decides its GetS, and no snoop is sent.
                                                              CNT_UNCORR adds 1, type 12, IRQ_STATUS bit 3. The
                                                              way reads invalid, the owner keeps its blocks in M
                                                              and the model lists them as uncontained. A later
                                                              lookup adds nothing.
+``ecc_key_lost``         both key copies of one of 16        A store of a new region reports the loss and is
+                         region entries of a full set        decided in the same lookup with a victim, because
+                                                             the lost way counts as locked. The lost way then
+                                                             reads invalid.
+``ecc_key_lost``         both key copies of one region       One lookup reports the recovery and the lost key
+                         entry and the body of another, in   together, and its GetS waits for the recovery and
+                         a set of three                      then gets E. CNT_UNCORR adds at least 1.
+``ecc_key_lost``         both key copies of two of three     The flush step that evicts the third entry
+                         region entries, before a change     invalidates at least one lost key. What the walk
+                         to region size 4                    leaves is invalidated by the first request of the
+                                                             set after the change, which is decided beside it.
 ``ecc_body_block``       the body of a block entry S with    One recovery: one BackInv to each core with the
                          four sharers, and of one in EM      block's bit, 128 InvAcks and, for the dirty block,
                          whose owner holds it dirty          one WbData. CNT_UNCORR adds 1 and CNT_DIRINV 128,
@@ -762,8 +790,9 @@ Case                     Fault                               What must happen
 ======================== =================================== ==================================================
 
 Every recovery must send its first BackInv no sooner than 512 cycles after
-the lookup that started it, and a lookup that starts a recovery or reports a
-lost key must leave its request waiting.
+the lookup that started it, and a lookup that starts a recovery must leave its
+request waiting. A lookup that reports only a lost key decides its request.
+The four ``ecc_key_lost`` rows run in one entry of the harness.
 
 ``top_ecc_random`` runs the traffic of ``top_random`` (loads, stores and
 evictions, 1% hostile messages, LLC backpressure, late credits and skewed
