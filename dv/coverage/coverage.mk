@@ -21,7 +21,7 @@ VERILATOR_COVERAGE ?= verilator_coverage
 COVERAGE_RUNS ?= \
   top_random:1 top_random:2 top_quiet:1 top_directed:1 top_errors:1 top_registers:1 top_modes:1 \
   top_reset:1 top_races:1 top_races16:1 top_storm:1 top_folds:1 top_early_invack:1 \
-  tracker_unit:1
+  top_ecc:1 top_ecc_recovery:1 top_ecc_random:1 tracker_unit:1
 
 # The harness build is the critical path of the target, so it takes every job, and the test flags lose their own
 # -j so that this one counts. Under a parallel make, Verilator builds through the caller's job slots instead.
