@@ -1154,8 +1154,8 @@ Fault        File                    Faulty line                                
 ``locks``    bzd_tracker_search.sv   ``block_match`` requires ``region_lock``    10, two block locks
 ``count``    bzd_tracker_screen.sv   an accepted FwdData also decrements         7, count steps down
 ``ack``      bzd_tracker_screen.sv   ``entry_live`` ignores the generation       6, late ack accepted
-``ack_sent`` bzd_tracker_screen.sv   a request tracker ignores ``sent_cores``    see Results
-``hold``     bzd_tracker_hold.sv     the overlap ignores the older lock's size   see Results
+``ack_sent`` bzd_tracker_screen.sv   a request tracker ignores ``sent_cores``    not recorded, caught
+``hold``     bzd_tracker_hold.sv     the overlap ignores the older lock's size   not recorded, caught
 ``retry``    bzd_retry_queue.sv      a new entry's older set is ``~used``        7, entry in flight
 ``progress`` bzd_retry_queue.sv      a set wake also needs the tracker id        8, entry still waits
 ============ ======================= =========================================== =====================
