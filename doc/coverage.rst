@@ -81,53 +81,61 @@ Results
 
 The default list runs ``top_random`` on seeds 1 and 2, ``top_quiet``,
 ``top_directed``, ``top_errors``, ``top_registers``, ``top_modes``,
-``top_reset``, ``top_races``, ``top_races16``, ``top_storm``, ``top_folds``
-and ``top_early_invack`` on seed 1, and the tracker testbench
-(``tracker_unit``) on seed 1. A longer list that added ``top_compress``,
-``top_murphi``, ``top_murphi_reset_mode`` and the four mode suites gave
-exactly the same figures, so those runs were left out to save time. The
-figures below were measured with the default list, after the exclusions.
+``top_reset``, ``top_races``, ``top_races16``, ``top_storm``, ``top_folds``,
+``top_early_invack``, ``top_ecc``, ``top_ecc_recovery`` and ``top_ecc_random``
+on seed 1, and the tracker testbench (``tracker_unit``) on seed 1. A longer
+list that added ``top_compress``, ``top_murphi``, ``top_murphi_reset_mode``
+and the four mode suites gave exactly the same figures before the ECC tests
+joined, so those runs were left out to save time. The figures below were
+measured with the default list, after the exclusions, with ``make coverage``.
 
 ========  ================  ======  ================  ========
 Unit      Lines             Line %  Branches          Branch %
 ========  ================  ======  ================  ========
 lib       41 of 41          100.0   22 of 22          100.0
-dirarray  219 of 220        99.5    69 of 71          97.2
-lookup    492 of 492        100.0   185 of 185        100.0
-tracker   280 of 280        100.0   131 of 131        100.0
-ingress   159 of 159        100.0   73 of 75          97.3
+dirarray  220 of 220        100.0   71 of 71          100.0
+lookup    527 of 534        98.7    204 of 206        99.0
+tracker   292 of 292        100.0   138 of 138        100.0
+ingress   159 of 159        100.0   74 of 75          98.7
 protocol  207 of 209        99.0    116 of 117        99.1
-evict     188 of 188        100.0   51 of 52          98.1
-csr       163 of 165        98.8    86 of 90          95.6
-total     1,749 of 1,754    99.7    733 of 743        98.7
+evict     213 of 213        100.0   71 of 72          98.6
+csr       165 of 165        100.0   88 of 90          97.8
+total     1,824 of 1,833    99.5    784 of 791        99.1
 ========  ================  ======  ================  ========
+
+The lines of the lookup that no run of the list reaches (``bzd_lookup_decide.sv``)
+are the park of a request on the recovery that its own lookup starts for the
+entry of its block, and the recovery that finds no spare tracker. Both are
+cases of ``lookup_recover``, a unit test outside the list, whose coverage was
+not measured. At the top level the ECC tests inject only into quiet sets, so
+the lookup that finds a lost entry there is never for a block of that entry.
 
 The packages, the interfaces, ``bzd_tracker`` and ``bzd_top`` hold only
 declarations and wiring, so they have no points.
 
 The cover points of the test plan, summed over the logs of the same runs,
-are below. The first five come from the three random runs, and the race cover
+are below. The first five come from the random runs, and the race cover
 points also from the two storm loads of ``top_storm``. The directed cases
 reported 31 cover points of their own and reached all of them.
 
 ================================================  =====  ====================
 Cover point                                       Count  Required
 ================================================  =====  ====================
-demotion                                          918    yes
-fold                                              32     yes
-region eviction                                   4,725  yes
-CompAck first                                     179    yes
-stale Put                                         354    yes
-second sharer while its region is the victim      1,357  yes
-PutM crossing a BackInv                           117    yes
-PutM or PutE crossing a forward                   164    yes
-merge target locked                               26     yes
+demotion                                          1,375  yes
+fold                                              36     yes
+region eviction                                   5,477  yes
+CompAck first                                     280    yes
+stale Put                                         418    yes
+second sharer while its region is the victim      1,704  yes
+PutM crossing a BackInv                           123    yes
+PutM or PutE crossing a forward                   181    yes
+merge target locked                               27     yes
 fold 1 to 4 cycles before a lookup of the block   4      no
-fold of a block left in EM by Invs                32     yes
-demotion with the owner's Put in flight           128    yes
-Upgrade crossing an Inv                           81     yes
-two cores alternating stores in one region        674    yes
-every way of a set locked                         8,939  yes
+fold of a block left in EM by Invs                35     yes
+demotion with the owner's Put in flight           137    yes
+Upgrade crossing an Inv                           115    yes
+two cores alternating stores in one region        881    yes
+every way of a set locked                         8,943  yes
 full 16-block region victim                       0      no, ``top_races16``
                                                          checks it directly
 ================================================  =====  ====================
