@@ -107,8 +107,8 @@ The lines of the lookup that no run of the list reaches (``bzd_lookup_decide.sv`
 are the park of a request on the recovery that its own lookup starts for the
 entry of its block, and the recovery that finds no spare tracker. Both are
 cases of ``lookup_recover``, a unit test outside the list, whose coverage was
-not measured. At the top level the ECC tests inject only into quiet sets, so
-the lookup that finds a lost entry there is never for a block of that entry.
+not measured. No top-level ECC run of the list started a recovery from the
+lookup of a block of the lost entry.
 
 The packages, the interfaces, ``bzd_tracker`` and ``bzd_top`` hold only
 declarations and wiring, so they have no points.
