@@ -76,37 +76,38 @@ buffer, and were not measured again.
 ========= ============== ========= ============== ============
 Unit      Module         Cells     Area (um2)     Flip-flops
 ========= ============== ========= ============== ============
-ingress   bzd_ingress       33,600        4,912.9        9,228
-dirarray  bzd_dirarray     152,929      198,663.8       10,576
-lookup    bzd_lookup        39,464        5,276.3        6,736
-tracker   bzd_tracker      158,618       21,755.8       30,251
-protocol  bzd_protocol      29,122        4,083.7        6,982
-evict     bzd_evict         33,601        4,475.2        5,408
-csr       bzd_csr            3,882          537.9          850
-total                      451,225      239,706.3       70,031
+ingress   bzd_ingress       33,428        4,900.5        9,212
+dirarray  bzd_dirarray     149,794      198,468.9       10,576
+lookup    bzd_lookup        37,393        5,223.8        6,786
+tracker   bzd_tracker      166,255       23,505.5       34,336
+protocol  bzd_protocol      28,983        4,078.6        6,982
+evict     bzd_evict         34,680        4,643.8        5,609
+csr       bzd_csr            3,822          536.6          850
+total                      454,364      241,358.4       74,351
 ========= ============== ========= ============== ============
 
 The dirarray area includes the macros, which take 176,671 um2 of the total.
 Most of the dirarray flip-flops hold the 40 lane entries of the write buffer
 and the codewords and syndromes that S2 registers for S3. The tracker gained
 8,192 flip-flops for the per-core record of snoops that have left, which
-screens the answers of every tracker.
+screens the answers of every tracker, and 4,096 for the recovery hold, which
+records for each recovery the older trackers that lock its blocks.
 
 =================================== ============ =====================
 Figure                              Value        Make target
 =================================== ============ =====================
 fakeram7_256x256 macros             64           ``synth``
 fakeregfile_128x64 macros           2            ``synth``
-Setup slack, layout estimate        +3 ps        ``synth``
+Setup slack, layout estimate        +31 ps       ``synth``
 Worst hold slack, fast corner       +15.3 ps     ``synth``
 Shortest period, speed build        1,603 ps     ``synth`` (speed, earlier run)
 =================================== ============ =====================
 
-By the layout estimate the latest paths are the S4 loop, from the S5 record
+By the layout estimate the latest paths are the request-in error queue count
+to ``rsp_out_flit`` (depth 31, +30 ps) and the S4 loop, from the S5 record
 through the bypass, the decision table and the victim choice back to the S5
-record (depth 43, +3.5 ps to +22 ps), then the snoop queue count to
-``snp_out_flit`` (depth 30, about +100 ps). The S4 loop is within 100 ps of
-the clock and is the path to watch at layout.
+record (depth 40, +36 ps). Both are within 100 ps of the clock and are the
+paths to watch at layout.
 
 No path fails at 2.78 ns. Built for speed in the earlier run, the design
 reached 1.60 ns by the layout estimate.
@@ -117,9 +118,9 @@ Worst paths
 The table lists the worst path into each unit by ideal clocks in the balanced
 netlist, and the slack of the unit's worst path in the speed build, both from
 the earlier run. In this release's balanced run the worst ideal-clock paths are
-lookup -173.6 ps (the S4 loop), tracker -473.5 ps (the tracker records to the
-LLC follow-up arbiter), evict -251.4 ps and csr -337.8 ps, which the layout
-estimate meets. Depth
+lookup -207.8 ps (the S4 loop), tracker -75.7 ps (the tracker records to the
+response follow-up arbiter), evict -175.9 ps (the recovery hold into the
+pacer), dirarray -25.9 ps and csr -287.9 ps, which the layout estimate meets. Depth
 counts the logic cells between the launching and the capturing register. A
 path into a unit can start in another.
 

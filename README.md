@@ -102,8 +102,8 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | compression, block-only mode, same trace | some | 16,384 | `make test-top_compress` |
 | line and branch coverage of the RTL | 90% each | 99.5% of lines, 99.1% of branches (doc/coverage.rst) | `make coverage` |
 | longest acknowledgement delay in any test | 511 cycles (specification) | 507 cycles | `make test` |
-| clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, setup slack +3 ps by the layout estimate, hold +15.3 ps at the fast corner | `make synth` |
-| size | | 451,225 cells, 239,706 um2, 70,031 flip-flops, 64 + 2 macros | `make synth` |
+| clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, setup slack +31 ps by the layout estimate, hold +15.3 ps at the fast corner | `make synth` |
+| size | | 454,364 cells, 241,358 um2, 74,351 flip-flops, 64 + 2 macros | `make synth` |
 | flip-flops of bzd_dirarray | at most 20,000 | 10,576 | `make synth` |
 
 Throughput is measured over whole groups of 64 requests from the 500th decided
