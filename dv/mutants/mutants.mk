@@ -15,9 +15,13 @@ mutants:
 	@dv/mutants/run --jobs $(MUTANT_JOBS) $(mutant_units)
 
 # Run the rows of the CI units after make test, one row per core, judging each test unmutated
-# from the results that make test left
+# from the results that make test left. Each copy builds on one job, so a build may take longer
+# than the time-out of a normal test build; MUTANT_BUILD_TIMEOUT replaces it.
+MUTANT_BUILD_TIMEOUT ?= 3600
+
 mutants-ci:
-	@MUTANT_MAKE_JOBS=1 BUILD_JOBS=1 dv/mutants/run --jobs $(MUTANT_CI_JOBS) --test-results $(TEST_DIR) \
+	@MUTANT_MAKE_JOBS=1 BUILD_JOBS=1 TEST_TIMEOUT=$(MUTANT_BUILD_TIMEOUT) \
+	  dv/mutants/run --jobs $(MUTANT_CI_JOBS) --test-results $(TEST_DIR) \
 	  $(addprefix --unit ,$(MUTANT_CI_UNITS))
 
 # Apply and lint every row without running its test
