@@ -27,18 +27,19 @@ Command                                       What it does
 ``dv/mutants/run --record``                   writes the last results into the status column
 ============================================  ===================================================
 
-=======================  ==========  ============================================================
-Variable                 Default     Meaning
-=======================  ==========  ============================================================
-``MUTANT_JOBS``          1           rows run at once by ``make mutants``
-``MUTANT_CI_JOBS``       ``nproc``   rows run at once by ``make mutants-ci``
-``MUTANT_LINT_JOBS``     4           rows linted at once by ``make mutants-check``
-``MUTANT_MAKE_JOBS``     2           ``-j`` of the test's make in each copy (1 in CI)
-``BUILD_JOBS``           1           build jobs of each simulation build in a copy
-``MUTANT_TIMEOUT``       7200        seconds of wall-clock time for the test of one row
-``MUTANT_KEEP_BUILDS``   0           1 keeps the compiled simulations of finished rows
-``TEST_TIMEOUT``         900         seconds for each build and each seed, as for ``make test``
-=======================  ==========  ============================================================
+=========================  ==========  ============================================================
+Variable                   Default     Meaning
+=========================  ==========  ============================================================
+``MUTANT_JOBS``            1           rows run at once by ``make mutants``
+``MUTANT_CI_JOBS``         ``nproc``   rows run at once by ``make mutants-ci``
+``MUTANT_LINT_JOBS``       4           rows linted at once by ``make mutants-check``
+``MUTANT_MAKE_JOBS``       2           ``-j`` of the test's make in each copy (1 in CI)
+``BUILD_JOBS``             1           build jobs of each simulation build in a copy
+``MUTANT_TIMEOUT``         7200        seconds of wall-clock time for the test of one row
+``MUTANT_KEEP_BUILDS``     0           1 keeps the compiled simulations of finished rows
+``TEST_TIMEOUT``           1800        seconds for each build and each seed, as for ``make test``
+``MUTANT_BUILD_TIMEOUT``   3600        ``TEST_TIMEOUT`` of the single-job copies of ``make mutants-ci``
+=========================  ==========  ============================================================
 
 For one row, the runner copies the tracked and untracked files of the working
 tree, without ignored files, to ``build/mutants/ID/``. It finds the row's old

@@ -34,7 +34,7 @@ Command               What it does
 ====================  ==========================================================
 
 ``make -j`` runs tests in parallel. ``SEEDS="1 2 3"`` replaces the seeds of
-every test, and ``TEST_TIMEOUT`` (in seconds, 900 by default) limits each
+every test, and ``TEST_TIMEOUT`` (in seconds, 1,800 by default) limits each
 build and run. The exit status is not zero when any test fails, and a test
 that does not build counts as failed.
 
