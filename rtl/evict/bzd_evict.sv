@@ -202,7 +202,7 @@ module bzd_evict
   assign presence = bzd_presence(victim.body) & region_size_mask;
   assign region_blocks = presence << first_block[3:0];
   assign block_bit = GROUP_BLOCKS'(1) << block_addr[3:0];
-  assign recover_mask = victim_region ? (region_size_mask << first_block[3:0]) : block_bit;
+  assign recover_mask = victim_region ? bzd_region_mask(first_block, ctl.rlog) : block_bit;
 
   // Tracker of the eviction
   always_comb begin
