@@ -22,17 +22,11 @@ constexpr int kSharers = 12;
 class EarlyAnswers {
  public:
   explicit EarlyAnswers(Env& env) : env_(env) {
-    auto snooped = env.snoop_hook;
-    env.snoop_hook = [this, snooped](const Message& msg) {
-      if (snooped) snooped(msg);
+    env.watch_snoops([this](const Message& msg) {
       left_.insert({msg.tracker, msg.gen, msg.dst});
       if (on_snoop) on_snoop(msg);
-    };
-    auto answered = env.response_hook;
-    env.response_hook = [this, answered](const Message& msg, bool accepted) {
-      if (answered) answered(msg, accepted);
-      response(msg, accepted);
-    };
+    });
+    env.watch_responses([this](const Message& msg, bool accepted) { response(msg, accepted); });
   }
 
   std::function<void(const Message&)> on_snoop;

@@ -56,16 +56,8 @@ const char* race_impossible(int race, const Mode& mode) {
 void RaceCover::attach(Env& env) {
   env_ = &env;
   folds_lost_ = env.model.folds_lost();
-  auto decided = env.decision_hook;
-  env.decision_hook = [this, decided](const Decision& d) {
-    if (decided) decided(d);
-    decision(d);
-  };
-  auto snooped = env.snoop_hook;
-  env.snoop_hook = [this, snooped](const Message& msg) {
-    if (snooped) snooped(msg);
-    snoop(msg);
-  };
+  env.watch_decisions([this](const Decision& d) { decision(d); });
+  env.watch_snoops([this](const Message& msg) { snoop(msg); });
 }
 
 bool RaceCover::recent(const std::map<std::pair<int, Addr>, uint64_t>& sent, int core, Addr addr) const {

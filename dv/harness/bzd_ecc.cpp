@@ -134,21 +134,9 @@ class RecoveryWatch {
   };
 
   explicit RecoveryWatch(Env& env) : env_(env) {
-    auto decided = env.decision_hook;
-    env.decision_hook = [this, decided](const Decision& d) {
-      if (decided) decided(d);
-      decision(d);
-    };
-    auto snooped = env.snoop_hook;
-    env.snoop_hook = [this, snooped](const Message& msg) {
-      if (snooped) snooped(msg);
-      snoop(msg);
-    };
-    auto answered = env.response_hook;
-    env.response_hook = [this, answered](const Message& msg, bool accepted) {
-      if (answered) answered(msg, accepted);
-      response(msg, accepted);
-    };
+    env.watch_decisions([this](const Decision& d) { decision(d); });
+    env.watch_snoops([this](const Message& msg) { snoop(msg); });
+    env.watch_responses([this](const Message& msg, bool accepted) { response(msg, accepted); });
   }
 
   std::function<void(const Decision&)> on_decision;

@@ -399,6 +399,26 @@ class Env {
   std::function<void(const Decision&)> decision_hook;
   std::function<void(const Message&)> snoop_hook;
   std::function<void(const Message&, bool)> response_hook;
+
+  // Add an observer behind the hooks already set, which keep running first
+  void watch_decisions(std::function<void(const Decision&)> next) {
+    decision_hook = [before = std::move(decision_hook), next = std::move(next)](const Decision& d) {
+      if (before) before(d);
+      next(d);
+    };
+  }
+  void watch_snoops(std::function<void(const Message&)> next) {
+    snoop_hook = [before = std::move(snoop_hook), next = std::move(next)](const Message& msg) {
+      if (before) before(msg);
+      next(msg);
+    };
+  }
+  void watch_responses(std::function<void(const Message&, bool)> next) {
+    response_hook = [before = std::move(response_hook), next = std::move(next)](const Message& msg, bool accepted) {
+      if (before) before(msg, accepted);
+      next(msg, accepted);
+    };
+  }
   AckDelay ack_delay;
 
   // DPI entry
