@@ -13,6 +13,7 @@ SIM_LIST := rtl/bzd_sim.f
 CHK_LIST := rtl/bzd_chk.f
 SDC := syn/bzd.sdc
 
+include rtl/sizes.mk
 include tools/tools.mk
 
 VERILATOR ?= verilator
@@ -69,9 +70,11 @@ help:
 	@echo "  mutants      planted one-line faults against their tests (doc/mutants.rst)"
 	@echo "  mutants-check  every mutant applies to a copy and builds"
 	@echo "  mutants-ci   every row of the mutant table against the results of make test"
-	@echo "  synth        synthesis of $(TOP) at the slow corner"
+	@echo "  synth        synthesis of $(TOP) at the slow corner, at the size SIZE gives"
 	@echo "  clean        remove $(BUILD)/"
 	@echo "Variables: JOBS=$(JOBS) BUILD_JOBS=$(BUILD_JOBS) SEEDS (overrides every test's seeds)"
+	@echo "  SIZE=$(SIZE) (one of $(SIZES)) selects the build size of synthesis and the proofs,"
+	@echo "  and limits lint and elab to that size when given"
 
 # Run every CI step, the mutants last since they judge each test from the results of make test
 ci:
@@ -97,14 +100,18 @@ lint-lib:
 	    $(LIB_SOURCES) $(LIB_MODELS) $(LIB_CHECKERS); \
 	done
 
-lint-design: require-rtl-list
-	@echo "LINT $(TOP) design"
-	@$(VERILATOR_LINT) --quiet --top-module $(TOP) $(call list_flags,$(wildcard $(SIM_LIST)) $(RTL_LIST))
-	@$(SLANG_LINT) --top $(TOP) $(call list_flags,$(wildcard $(SIM_LIST)) $(RTL_LIST))
-	@echo "LINT $(TOP) design with checkers"
-	@$(VERILATOR_LINT) --quiet --top-module $(TOP) \
+lint-design: $(CHECK_SIZES:%=lint-design-%)
+
+$(SIZES:%=lint-design-%): lint-design-%: require-rtl-list
+	@echo "LINT $(TOP) design, $* size"
+	@$(VERILATOR_LINT) --quiet --top-module $(TOP) $(call size_defines,$*) \
+	  $(call list_flags,$(wildcard $(SIM_LIST)) $(RTL_LIST))
+	@$(SLANG_LINT) --top $(TOP) $(call size_defines,$*) $(call list_flags,$(wildcard $(SIM_LIST)) $(RTL_LIST))
+	@echo "LINT $(TOP) design with checkers, $* size"
+	@$(VERILATOR_LINT) --quiet --top-module $(TOP) $(call size_defines,$*) \
 	  $(call list_flags,$(wildcard $(SIM_LIST)) $(RTL_LIST) $(wildcard $(CHK_LIST)))
-	@$(SLANG_LINT) --top $(TOP) $(call list_flags,$(wildcard $(SIM_LIST)) $(RTL_LIST) $(wildcard $(CHK_LIST)))
+	@$(SLANG_LINT) --top $(TOP) $(call size_defines,$*) \
+	  $(call list_flags,$(wildcard $(SIM_LIST)) $(RTL_LIST) $(wildcard $(CHK_LIST)))
 
 require-rtl-list:
 	@test -f $(RTL_LIST) || { echo "$(RTL_LIST) is missing, so the design cannot be checked"; exit 1; }
@@ -120,9 +127,11 @@ elab-lib:
 	  $(call synth_lint,$$top,$$(printf -- '-G %s ' $$params) $(LIB_SOURCES)); \
 	done
 
-elab-design: require-rtl-list
-	@echo "ELAB $(TOP)"
-	@$(call synth_lint,$(TOP),-f $(RTL_LIST))
+elab-design: $(CHECK_SIZES:%=elab-design-%)
+
+$(SIZES:%=elab-design-%): elab-design-%: require-rtl-list
+	@echo "ELAB $(TOP), $* size"
+	@$(call synth_lint,$(TOP),$(call size_defines,$*) -f $(RTL_LIST))
 
 # Tests. Each dv/*/tests.mk and dv/unit/*/tests.mk adds its tests to TESTS.
 
@@ -173,7 +182,7 @@ include dv/formal/sby/formal.mk
 
 # Synthesis of the full design
 
-SYNTH_DIR := $(BUILD)/synth
+SYNTH_DIR := $(BUILD)/synth$(if $(filter-out full,$(SIZE)),-$(SIZE))
 
 synth:
 	@missing=""; for input in $(RTL_LIST) $(SDC) $(SYNTH_INPUTS); do \
@@ -181,7 +190,7 @@ synth:
 	done; \
 	if [[ -n $$missing ]]; then echo "synth: missing inputs:$$missing"; exit 1; fi
 	@mkdir -p $(SYNTH_DIR)
-	@set -o pipefail; $(call synth_run,$(TOP),$(SDC),$(SYNTH_DIR)/$(TOP).v,-f $(RTL_LIST)) 2>&1 | \
+	@set -o pipefail; $(call synth_run,$(TOP),$(SDC),$(SYNTH_DIR)/$(TOP).v,$(SIZE_DEFINES) -f $(RTL_LIST)) 2>&1 | \
 	  tee $(SYNTH_DIR)/synth.log
 
 clean:
@@ -190,4 +199,5 @@ clean:
 FORCE:
 
 .PHONY: help ci lint lint-lib lint-design require-rtl-list elab elab-lib elab-design test list-tests \
+  $(SIZES:%=lint-design-%) $(SIZES:%=elab-design-%) \
   model synth clean FORCE

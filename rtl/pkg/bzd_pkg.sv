@@ -2,39 +2,62 @@
 
 package bzd_pkg;
 
-  // Sizes
+  // Build sizes, full size unless a reduced build defines them
+`ifdef BZD_NUM_CORES
+  localparam int unsigned NUM_CORES = `BZD_NUM_CORES;
+`else
   localparam int unsigned NUM_CORES = 128;
-  localparam int unsigned CORE_W = 7;
+`endif
+`ifdef BZD_NUM_TRACKERS
+  localparam int unsigned NUM_TRACKERS = `BZD_NUM_TRACKERS;
+`else
+  localparam int unsigned NUM_TRACKERS = 64;
+`endif
+`ifdef BZD_NUM_SETS
+  localparam int unsigned NUM_SETS = `BZD_NUM_SETS;
+`else
+  localparam int unsigned NUM_SETS = 1024;
+`endif
+`ifdef BZD_RETRY_DEPTH
+  localparam int unsigned RETRY_DEPTH = `BZD_RETRY_DEPTH;
+`else
+  localparam int unsigned RETRY_DEPTH = 32;
+`endif
+
+  // Fixed by the mesh flit format at every size
   localparam int unsigned NODE_W = 8;
-  localparam int unsigned HOME_W = 7;
+  localparam int unsigned FLIT_TRK_W = 6;
+  localparam int unsigned GEN_W = 8;
+  localparam int unsigned TXN_W = 8;
+  localparam int unsigned FLIT_W = 128;
   localparam int unsigned PADDR_W = 48;
   localparam int unsigned BLOCK_OFFSET_W = 6;
   localparam int unsigned BADDR_W = PADDR_W - BLOCK_OFFSET_W;
-  localparam int unsigned NUM_SETS = 1024;
-  localparam int unsigned SET_W = 10;
-  localparam int unsigned NUM_WAYS = 16;
-  localparam int unsigned WAY_W = 4;
-  localparam int unsigned NUM_BANKS = 4;
-  localparam int unsigned BANK_W = 2;
-  localparam int unsigned ROWS_PER_BANK = NUM_SETS / NUM_BANKS;
-  localparam int unsigned ROW_W = SET_W - BANK_W;
-  localparam int unsigned TAG_W = 25;
-  localparam int unsigned RLOG_W = 3;
-  localparam int unsigned MAX_RLOG = 4;
-  localparam int unsigned GROUP_BLOCKS = 16;
-  localparam int unsigned NUM_TRACKERS = 64;
-  localparam int unsigned TRK_W = 6;
-  localparam int unsigned TRK_CNT_W = 7;
-  localparam int unsigned GEN_W = 8;
-  localparam int unsigned RETRY_DEPTH = 32;
-  localparam int unsigned RQ_W = 5;
-  localparam int unsigned RQ_CNT_W = 6;
-  localparam int unsigned TXN_W = 8;
-  localparam int unsigned FLIT_W = 128;
   localparam int unsigned BLOCK_BITS = 512;
   localparam int unsigned DATA_FLITS = 4;
+  localparam int unsigned GROUP_BLOCKS = 16;
+
+  // Fixed array organization
+  localparam int unsigned NUM_WAYS = 16;
+  localparam int unsigned NUM_BANKS = 4;
+  localparam int unsigned RLOG_W = 3;
+  localparam int unsigned MAX_RLOG = 4;
+
+  // Derived widths. One slice sits in every tile, so the home field is as wide as a core id.
+  localparam int unsigned CORE_W = $clog2(NUM_CORES);
+  localparam int unsigned HOME_W = CORE_W;
+  localparam int unsigned SET_W = $clog2(NUM_SETS);
+  localparam int unsigned WAY_W = $clog2(NUM_WAYS);
+  localparam int unsigned BANK_W = $clog2(NUM_BANKS);
+  localparam int unsigned ROWS_PER_BANK = NUM_SETS / NUM_BANKS;
+  localparam int unsigned ROW_W = SET_W - BANK_W;
+  localparam int unsigned TAG_W = BADDR_W - HOME_W - SET_W;
+  localparam int unsigned TRK_W = $clog2(NUM_TRACKERS);
+  localparam int unsigned TRK_CNT_W = $clog2(NUM_TRACKERS + 1);
+  localparam int unsigned RQ_W = $clog2(RETRY_DEPTH);
+  localparam int unsigned RQ_CNT_W = $clog2(RETRY_DEPTH + 1);
   localparam int unsigned PLRU_W = NUM_WAYS - 1;
-  localparam int unsigned PENDING_W = 8;
+  localparam int unsigned PENDING_W = $clog2(((NUM_CORES > GROUP_BLOCKS) ? NUM_CORES : GROUP_BLOCKS) + 1);
   localparam int unsigned ERR_CODE_W = 4;
 
   // Data buffers: request pool (PutM) and response pool (FwdData, WbData)
@@ -59,11 +82,25 @@ package bzd_pkg;
   localparam int unsigned PACE_RESET = 8;
   localparam int unsigned CNT_W = 32;
 
+  // Hamming bits plus one overall parity bit
+  function automatic int unsigned bzd_ecc_check_width(input int unsigned data_w);
+    int unsigned check_w;
+    check_w = 0;
+    for (int unsigned hamming_w = 16; hamming_w >= 1; hamming_w--) begin
+      if ((1 << hamming_w) >= data_w + hamming_w + 1) check_w = hamming_w + 1;
+    end
+    return check_w;
+  endfunction
+
+  // Body vector: a full sharer vector, or a region's presence bits above its owner id
+  localparam int unsigned REGION_BODY_W = GROUP_BLOCKS + CORE_W;
+  localparam int unsigned BODY_VEC_W = (NUM_CORES > REGION_BODY_W) ? NUM_CORES : REGION_BODY_W;
+
   // ECC codeword widths
   localparam int unsigned KEY_DATA_W = 1 + 1 + TAG_W;
-  localparam int unsigned KEY_CODE_W = KEY_DATA_W + 7;
-  localparam int unsigned BODY_DATA_W = 1 + NUM_CORES;
-  localparam int unsigned BODY_CODE_W = BODY_DATA_W + 9;
+  localparam int unsigned KEY_CODE_W = KEY_DATA_W + bzd_ecc_check_width(KEY_DATA_W);
+  localparam int unsigned BODY_DATA_W = 1 + BODY_VEC_W;
+  localparam int unsigned BODY_CODE_W = BODY_DATA_W + bzd_ecc_check_width(BODY_DATA_W);
   localparam int unsigned WAY_WORD_W = 256;
 
   // Way word layout: two copies of the key codeword, then the body codeword
@@ -128,7 +165,7 @@ package bzd_pkg;
     logic [1:0] grant;
     logic [BADDR_W-1:0] addr;
     logic [GEN_W-1:0] gen;
-    logic [TRK_W-1:0] tracker;
+    logic [FLIT_TRK_W-1:0] tracker;
     logic [TXN_W-1:0] txn;
     logic [NODE_W-1:0] requester;
     logic [NODE_W-1:0] dst;
@@ -167,10 +204,10 @@ package bzd_pkg;
     logic [TAG_W-1:0] tag;
   } bzd_key_t;
 
-  // Block body: {state, sharers}. Region body: {0, presence in [22:7], owner in [6:0]}.
+  // Block body: {state, sharers}. Region body: {0, presence above the owner id}.
   typedef struct packed {
     logic state;
-    logic [NUM_CORES-1:0] vec;
+    logic [BODY_VEC_W-1:0] vec;
   } bzd_body_t;
 
   typedef struct packed {
@@ -442,13 +479,19 @@ package bzd_pkg;
     return n;
   endfunction
 
-  // Fixed folds of the upper field for the hashed mapping
+  // Fold a wide field into a narrow one by XOR of its chunks, the last chunk zero-extended
   function automatic logic [HOME_W-1:0] bzd_fold_home(input logic [TAG_W-1:0] upper);
-    return upper[6:0] ^ upper[13:7] ^ upper[20:14] ^ {3'b000, upper[24:21]};
+    logic [HOME_W-1:0] folded;
+    folded = '0;
+    for (int unsigned index = 0; index < TAG_W; index++) folded[index%HOME_W] ^= upper[index];
+    return folded;
   endfunction
 
   function automatic logic [SET_W-1:0] bzd_fold_set(input logic [TAG_W-1:0] upper);
-    return upper[9:0] ^ upper[19:10] ^ {5'b00000, upper[24:20]};
+    logic [SET_W-1:0] folded;
+    folded = '0;
+    for (int unsigned index = 0; index < TAG_W; index++) folded[index%SET_W] ^= upper[index];
+    return folded;
   endfunction
 
   // Address map of one block address under a region size of 2^rlog blocks
@@ -520,7 +563,10 @@ package bzd_pkg;
 
   // Bank of a set: XOR fold of the set index
   function automatic logic [BANK_W-1:0] bzd_bank(input logic [SET_W-1:0] set);
-    return set[1:0] ^ set[3:2] ^ set[5:4] ^ set[7:6] ^ set[9:8];
+    logic [BANK_W-1:0] folded;
+    folded = '0;
+    for (int unsigned index = 0; index < SET_W; index++) folded[index%BANK_W] ^= set[index];
+    return folded;
   endfunction
 
   function automatic logic [ROW_W-1:0] bzd_row(input logic [SET_W-1:0] set);
