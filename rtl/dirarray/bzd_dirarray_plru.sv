@@ -15,13 +15,13 @@ module bzd_dirarray_plru
     output logic [PLRU_W-1:0] s3_bits
 );
 
-  // Four sets per 64-bit word, two 128-word register files
+  // Four sets per 64-bit word in two register files, each one macro at full size
   localparam int unsigned RF_COUNT = 2;
-  localparam int unsigned RF_WORDS = 128;
   localparam int unsigned RF_WIDTH = 64;
-  localparam int unsigned RF_ADDR_W = 7;
   localparam int unsigned LANES = 4;
-  localparam int unsigned LANE_W = 2;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned RF_WORDS = NUM_SETS / (RF_COUNT * LANES);
+  localparam int unsigned RF_ADDR_W = $clog2(RF_WORDS);
   localparam int unsigned RF_SEL_BIT = LANE_W + RF_ADDR_W;
 
   if (RF_COUNT * RF_WORDS * LANES != NUM_SETS || LANES * PLRU_W > RF_WIDTH) begin : gen_size_check

@@ -17,17 +17,18 @@ module bzd_dirarray_way
     output bzd_way_read_t                 s3_read
 );
 
-  // The macro word above the body codeword is padded with zeros by the wrapper
+  // Store the full way word at every size, so a reduced set count keeps the banks on macros.
+  // The word above the body codeword is written as zeros and never read.
   localparam int unsigned STORED_W = BODY_LSB + BODY_CODE_W;
 
-  logic [STORED_W-1:0] rd_word[NUM_BANKS];
+  logic [WAY_WORD_W-1:0] rd_word[NUM_BANKS];
   logic [STORED_W-1:0] s2_word;
   bzd_way_read_t s2_read;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank
     logic [ KEY_CODE_W-1:0] key_code;
     logic [BODY_CODE_W-1:0] body_code;
-    logic [   STORED_W-1:0] wr_word;
+    logic [ WAY_WORD_W-1:0] wr_word;
 
     // Encode the key once and store it twice
     bzd_secded_enc #(
@@ -53,7 +54,7 @@ module bzd_dirarray_way
 
     bzd_ram_sp #(
         .WORDS(ROWS_PER_BANK),
-        .WIDTH(STORED_W)
+        .WIDTH(WAY_WORD_W)
     ) u_ram (
         .clk  (clk),
         .ce   (rd_bank[bank] || wr_en[bank]),
@@ -65,7 +66,7 @@ module bzd_dirarray_way
   end
 
   // Split the word of the bank read in S1
-  assign s2_word = rd_word[s2_bank];
+  assign s2_word = rd_word[s2_bank][STORED_W-1:0];
   assign s2_read.key_a = s2_word[KEY_A_LSB+:KEY_CODE_W];
   assign s2_read.key_b = s2_word[KEY_B_LSB+:KEY_CODE_W];
   assign s2_read.body = s2_word[BODY_LSB+:BODY_CODE_W];

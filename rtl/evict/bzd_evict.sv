@@ -91,7 +91,7 @@ module bzd_evict
       pre_block_em[w] = vic.pre_entry[w].key.valid && (vic.pre_entry[w].key.fmt == FMT_BLOCK) &&
           (vic.pre_entry[w].body.state == BST_EM);
       pre_region[w] = vic.pre_entry[w].key.valid && (vic.pre_entry[w].key.fmt == FMT_REGION);
-      pre_block_owner[w] = core_index(vic.pre_entry[w].body.vec);
+      pre_block_owner[w] = core_index(bzd_sharers(vic.pre_entry[w].body));
       pre_region_owner[w] = bzd_owner(vic.pre_entry[w].body);
     end
   end
@@ -227,12 +227,12 @@ module bzd_evict
     end else begin
       vic.bl_alloc.kind = TRK_EVICT_BLOCK;
       vic.bl_alloc.addr = block_addr;
-      vic.bl_alloc.pending_cores = victim.body.vec;
+      vic.bl_alloc.pending_cores = bzd_sharers(victim.body);
       if (victim_em) begin
-        vic.bl_alloc.requester = core_index(victim.body.vec);
+        vic.bl_alloc.requester = core_index(bzd_sharers(victim.body));
         vic.bl_alloc.count = PENDING_W'(1);
       end else begin
-        vic.bl_alloc.count = count_cores(victim.body.vec);
+        vic.bl_alloc.count = count_cores(bzd_sharers(victim.body));
       end
     end
   end
@@ -241,7 +241,7 @@ module bzd_evict
   always_comb begin
     vic.bl_snp = '0;
     vic.bl_snp.opcode = victim_em ? OP_BACKINV : OP_INV;
-    vic.bl_snp.targets = victim.body.vec;
+    vic.bl_snp.targets = bzd_sharers(victim.body);
     vic.bl_snp.tracker = vic.bl_tid;
     vic.bl_snp.gen = vic.bl_gen;
     vic.bl_snp.addr = block_addr;

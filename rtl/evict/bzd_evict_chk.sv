@@ -136,7 +136,7 @@ module bzd_evict_chk
       region = pre_entry[pre_fold_way[v]];
       candidate_ok[v] = lazy && (rlog != '0) && block.key.valid && (block.key.fmt == FMT_BLOCK) &&
           (block.body.state == BST_EM) && region.key.valid && (region.key.fmt == FMT_REGION) &&
-          (core_bit(bzd_owner(region.body)) == block.body.vec) &&
+          (core_bit(bzd_owner(region.body)) == bzd_sharers(block.body)) &&
           ((block.key.tag >> rlog) == (region.key.tag >> rlog));
     end
   end

@@ -65,6 +65,7 @@ module bzd_ingress_framer
   bzd_hdr_t                   hdr;
   logic      [           2:0] msg_class;
   logic                       range_bad;
+  logic                       tracker_bad;
   logic                       is_data;
   logic                       length_bad;
   logic                       gathering;
@@ -82,6 +83,14 @@ module bzd_ingress_framer
   assign hdr = bzd_hdr_t'(in_flit);
   assign msg_class = bzd_class(hdr.opcode);
   assign range_bad = hdr.src >= NODE_W'(NUM_CORES);
+
+  // Drop an answer to a tracker that a reduced build lacks, as no live tracker would take it
+  if (MSG_CLASS == CLASS_RSP_IN && NUM_TRACKERS < (1 << FLIT_TRK_W)) begin : gen_tracker_range
+    assign tracker_bad = hdr.tracker >= FLIT_TRK_W'(NUM_TRACKERS);
+  end else begin : gen_tracker_field
+    assign tracker_bad = 1'b0;
+  end
+
   assign is_data = (msg_class == MSG_CLASS) && (bzd_flits(hdr.opcode) == 3'd5);
 
   // A data message must not end at its header and a one-flit message must
@@ -136,6 +145,9 @@ module bzd_ingress_framer
       end else if (length_bad) begin
         reject = 1'b1;
         reject_type = ELOG_MALFORMED;
+      end else if (tracker_bad) begin
+        reject = 1'b1;
+        reject_type = ELOG_ACK;
       end else if (is_data) begin
         buf_alloc  = 1'b1;
         next_state = RX_GATHER;

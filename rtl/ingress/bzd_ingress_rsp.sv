@@ -123,7 +123,7 @@ module bzd_ingress_rsp
     event_entry = '0;
     event_entry.ack.opcode = msg_hdr.opcode;
     event_entry.ack.src = CORE_W'(msg_hdr.src);
-    event_entry.ack.tracker = msg_hdr.tracker;
+    event_entry.ack.tracker = TRK_W'(msg_hdr.tracker);
     event_entry.ack.gen = msg_hdr.gen;
     event_entry.ack.addr = msg_hdr.addr;
     event_entry.ack.mask = msg_hdr.mask;

@@ -115,7 +115,7 @@ module bzd_lookup_bypass
         hit_entry = hit_entry | view[way];
         hit_owner = hit_owner | owner[way];
       end
-      if (blk_hit[way]) hit_sharers = hit_sharers | view[way].body.vec;
+      if (blk_hit[way]) hit_sharers = hit_sharers | bzd_sharers(view[way].body);
       if (reg_own[way]) own_entry = own_entry | view[way];
     end
   end

@@ -99,6 +99,7 @@ module bzd_lookup_decide
   bzd_entry_t mod_entry;
   bzd_entry_t ext_entry;
   logic [NUM_CORES-1:0] sharers_left;
+  logic [NUM_CORES-1:0] sharers_added;
   logic [GROUP_BLOCKS-1:0] blocks_left;
   logic keeps_block;
   logic [NUM_WAYS-1:0] mod_way;
@@ -291,7 +292,7 @@ module bzd_lookup_decide
       private_entry.key.fmt = FMT_BLOCK;
       private_entry.key.tag = s4.key.tag;
       private_entry.body.state = BST_EM;
-      private_entry.body.vec = requester_bit;
+      private_entry.body.vec = bzd_sharer_vec(requester_bit);
     end else begin
       private_entry.key.fmt = FMT_REGION;
       private_entry.key.tag = s4.key.tag & lkp_upper_mask(rlog);
@@ -305,28 +306,29 @@ module bzd_lookup_decide
     pair_entry.key.fmt = FMT_BLOCK;
     pair_entry.key.tag = s4.key.tag;
     pair_entry.body.state = BST_S;
-    pair_entry.body.vec = lkp_core_bit(cls.hit_owner) | requester_bit;
+    pair_entry.body.vec = bzd_sharer_vec(lkp_core_bit(cls.hit_owner) | requester_bit);
   end
 
   // Update of the hit entry
-  assign sharers_left = hit_entry.body.vec & ~requester_bit;
-  assign blocks_left  = bzd_presence(hit_entry.body) & ~block_bit;
+  assign sharers_left  = bzd_sharers(hit_entry.body) & ~requester_bit;
+  assign sharers_added = bzd_sharers(hit_entry.body) | requester_bit;
+  assign blocks_left   = bzd_presence(hit_entry.body) & ~block_bit;
 
   always_comb begin
     mod_entry = hit_entry;
     case (dec.hit_action)
-      HACT_ADD_SHARER: mod_entry.body.vec = hit_entry.body.vec | requester_bit;
+      HACT_ADD_SHARER: mod_entry.body.vec = bzd_sharer_vec(sharers_added);
       HACT_REMOVE_SHARER: begin
-        mod_entry.body.vec = sharers_left;
+        mod_entry.body.vec = bzd_sharer_vec(sharers_left);
         if (sharers_left == '0) mod_entry = '0;
       end
       HACT_TO_EM: begin
         mod_entry.body.state = BST_EM;
-        mod_entry.body.vec   = requester_bit;
+        mod_entry.body.vec   = bzd_sharer_vec(requester_bit);
       end
       HACT_TO_S_PAIR: begin
         mod_entry.body.state = BST_S;
-        mod_entry.body.vec   = hit_entry.body.vec | requester_bit;
+        mod_entry.body.vec   = bzd_sharer_vec(sharers_added);
       end
       HACT_INVALIDATE: mod_entry = '0;
       HACT_CLEAR_BIT: begin

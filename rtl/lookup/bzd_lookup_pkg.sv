@@ -122,7 +122,7 @@ package bzd_lookup_pkg;
 
   // Tag bits above the region block index
   function automatic logic [TAG_W-1:0] lkp_upper_mask(input logic [RLOG_W-1:0] rlog);
-    return ~TAG_W'((32'd1 << rlog) - 32'd1);
+    return ~((TAG_W'(1) << rlog) - TAG_W'(1));
   endfunction
 
   function automatic logic [GROUP_BLOCKS-1:0] lkp_block_bit(input logic [3:0] rbi);
@@ -157,7 +157,8 @@ package bzd_lookup_pkg;
 
   // Owner of a region entry, or the single holder of an EM block entry
   function automatic logic [CORE_W-1:0] lkp_owner(input bzd_entry_t entry);
-    return (entry.key.fmt == FMT_REGION) ? bzd_owner(entry.body) : lkp_encode_core(entry.body.vec);
+    return (entry.key.fmt == FMT_REGION) ? bzd_owner(entry.body) :
+        lkp_encode_core(bzd_sharers(entry.body));
   endfunction
 
   // Same definitions as the array's S3 compare

@@ -57,7 +57,8 @@ package bzd_pkg;
   localparam int unsigned RQ_W = $clog2(RETRY_DEPTH);
   localparam int unsigned RQ_CNT_W = $clog2(RETRY_DEPTH + 1);
   localparam int unsigned PLRU_W = NUM_WAYS - 1;
-  localparam int unsigned PENDING_W = $clog2(((NUM_CORES > GROUP_BLOCKS) ? NUM_CORES : GROUP_BLOCKS) + 1);
+  localparam int unsigned PENDING_MAX = (NUM_CORES > GROUP_BLOCKS) ? NUM_CORES : GROUP_BLOCKS;
+  localparam int unsigned PENDING_W = $clog2(PENDING_MAX + 1);
   localparam int unsigned ERR_CODE_W = 4;
 
   // Data buffers: request pool (PutM) and response pool (FwdData, WbData)
@@ -571,6 +572,15 @@ package bzd_pkg;
 
   function automatic logic [ROW_W-1:0] bzd_row(input logic [SET_W-1:0] set);
     return set[SET_W-1:BANK_W];
+  endfunction
+
+  // Block body sharers, zero-extended into the body vector at few cores
+  function automatic logic [NUM_CORES-1:0] bzd_sharers(input bzd_body_t body);
+    return body.vec[NUM_CORES-1:0];
+  endfunction
+
+  function automatic logic [BODY_VEC_W-1:0] bzd_sharer_vec(input logic [NUM_CORES-1:0] sharers);
+    return BODY_VEC_W'(sharers);
   endfunction
 
   // Region body fields

@@ -97,7 +97,7 @@ module bzd_egress_flit
     if (forward) header.requester = NODE_W'(msg.requester);
     if (forward || response) header.txn = msg.txn;
     if (snoop || msg.opcode == OP_GRANTM) begin
-      header.tracker = msg.tracker;
+      header.tracker = FLIT_TRK_W'(msg.tracker);
       header.gen = msg.gen;
     end
     if (msg.opcode == OP_GRANTM) header.grant = msg.grant;

@@ -170,7 +170,7 @@ module bzd_protocol
   end
 
   always_ff @(posedge clk) begin
-    sent.tid  <= snp_out_header.tracker;
+    sent.tid  <= TRK_W'(snp_out_header.tracker);
     sent.gen  <= snp_out_header.gen;
     sent.core <= snp_out_header.dst[CORE_W-1:0];
     sent.mask <= snp_out_header.mask;

@@ -71,6 +71,24 @@ module bzd_top
     output logic irq
 );
 
+  // Check the build size against the flit fields and the way word
+  if (NUM_CORES < 2 || NUM_CORES != (1 << CORE_W) || CORE_W >= NODE_W) begin : gen_cores_check
+    $error("NUM_CORES must be a power of two from 2 to 128");
+  end
+  if (NUM_TRACKERS < 2 || NUM_TRACKERS > (1 << FLIT_TRK_W) || NUM_TRACKERS != (1 << TRK_W))
+  begin : gen_trackers_check
+    $error("NUM_TRACKERS must be a power of two from 2 to 64");
+  end
+  if (NUM_SETS < 2 * NUM_BANKS * NUM_BANKS || NUM_SETS != (1 << SET_W)) begin : gen_sets_check
+    $error("NUM_SETS must be a power of two of at least 32");
+  end
+  if (RETRY_DEPTH < 2 || RETRY_DEPTH != (1 << RQ_W)) begin : gen_retry_check
+    $error("RETRY_DEPTH must be a power of two of at least 2");
+  end
+  if (BODY_LSB + BODY_CODE_W > WAY_WORD_W) begin : gen_word_check
+    $error("the key and body codewords do not fit the way word");
+  end
+
   // Unit boundaries
   bzd_ctl_if ctl ();
   bzd_req_if req_bus ();
