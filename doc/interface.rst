@@ -31,6 +31,11 @@ Snoop-out and response-out     credits, 8 each after reset (parameters
 credits                        ``SNP_CREDITS`` and ``RSP_CREDITS``)
 ============================== ==========================================
 
+These are the sizes of the shipped slice, and every figure in this document is
+given for them. A reduced build for proofs and layout trials keeps the flit
+format, and the microarchitecture document (section "Build sizes") says which
+widths and limits follow its sizes.
+
 Ports
 -----
 

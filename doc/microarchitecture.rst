@@ -189,3 +189,84 @@ blocks of a region victim within its 16-block group, ``victim_owner`` the owner
 of an EM block or region victim). ``evict`` is set for an eviction and ``fold`` for a fold, never both.
 ``hit`` is the classification of the requested block itself, so a same-owner
 extension reports HIT_NONE. The trace does not feed the design.
+
+Build sizes
+-----------
+
+The shipped slice has the sizes of the interface specification. Four
+preprocessor macros, read by ``bzd_pkg``, select a smaller build for the formal
+proofs and for layout trials. When none is defined the package keeps the full
+size, and every other width in the package is derived from these four.
+
+================== ============== ========= ===================================
+Macro              Constant       Full size Allowed values
+================== ============== ========= ===================================
+BZD_NUM_CORES      NUM_CORES      128       power of two, 2 to 128
+BZD_NUM_TRACKERS   NUM_TRACKERS   64        power of two, 2 to 64
+BZD_NUM_SETS       NUM_SETS       1,024     power of two, 32 or more
+BZD_RETRY_DEPTH    RETRY_DEPTH    32        power of two, 2 or more
+================== ============== ========= ===================================
+
+``bzd_top`` stops elaboration on any other value. The derived constants are
+listed below (log2 is ``$clog2``).
+
+================= ============================================== =========
+Constant          Rule                                           Full size
+================= ============================================== =========
+CORE_W, HOME_W    log2(NUM_CORES)                                7
+SET_W             log2(NUM_SETS)                                 10
+ROWS_PER_BANK     NUM_SETS / 4                                   256
+ROW_W             SET_W - 2                                      8
+TAG_W             42 - HOME_W - SET_W                            25
+TRK_W             log2(NUM_TRACKERS)                             6
+TRK_CNT_W         log2(NUM_TRACKERS + 1)                         7
+RQ_W              log2(RETRY_DEPTH)                              5
+RQ_CNT_W          log2(RETRY_DEPTH + 1)                          6
+PENDING_W         log2(max(NUM_CORES, 16) + 1)                   8
+BODY_VEC_W        max(NUM_CORES, 16 + CORE_W)                    128
+KEY_CODE_W        TAG_W + 2, plus its SECDED check bits          34
+BODY_CODE_W       BODY_VEC_W + 1, plus its SECDED check bits     138
+================= ============================================== =========
+
+The home field is as wide as a core id because every tile holds one slice.
+The body vector holds either a block's sharers in its low NUM_CORES bits or a
+region's 16 presence bits above its owner id, so it is never narrower than
+16 + CORE_W. The bits of a block body above NUM_CORES are zero. The hashed
+home and set are XOR folds of the upper field in chunks of HOME_W and SET_W
+bits, which at full size are the folds of the interface specification, and
+the bank of a set is the same fold of the set index in 2-bit chunks.
+
+The named sizes are listed in ``rtl/sizes.mk``. ``SIZE`` selects one for
+synthesis and the proofs (for example ``make synth SIZE=layout``). ``make lint``
+and ``make elab`` check every named size, or only the one that you give.
+
+====== ===== ======== ===== ============= ====================================
+Size   Cores Trackers Sets  Retry entries Use
+====== ===== ======== ===== ============= ====================================
+full   128   64       1,024 32            shipped design, tests and ``synth``
+proof  8     8        64    4             formal proofs
+layout 16    8        128   8             layout trials
+====== ===== ======== ===== ============= ====================================
+
+What stays fixed
+~~~~~~~~~~~~~~~~
+
+The mesh flit format is the same at every size. Core and home ids are
+zero-extended into the 8-bit node fields and tracker ids into the 6-bit
+tracker field. A reduced build rejects a source of NUM_CORES or more as out of
+range (log type 5), as the full size does for a source above 127, and drops an
+answer on response in whose tracker field is NUM_TRACKERS or more as an
+acknowledgement not expected (log type 6). The PARAMS register reports the
+build's own sizes. The ``home_id`` port is HOME_W bits wide and
+``llc_req_tracker`` is TRK_W bits wide.
+
+Ways (16), banks (4), the 16-block group, the region sizes, the buffer pools,
+the egress queues and the write buffer keep their full sizes. Every way bank
+stores the 256-bit way word, padded with zeros above the body codeword, so a
+bank maps to one 256x256 RAM macro as long as it holds more than 4,096 bits.
+A build that goes to layout must therefore keep NUM_SETS at 128 or more. The
+proof size, at 64 sets, has flip-flop banks. The pseudo-LRU array maps to its
+two register-file macros at 1,024 sets only.
+
+Lint and elab run at every named size. The tests, the reference model and
+synthesis figures in the README are for the full size only.

@@ -84,6 +84,11 @@ SymbiYosys proofs of the tracker unit and the planted faults of the mutant
 table. `.ci/run` installs what is missing and
 calls it. `make help` lists the other targets: `model` (Murphi) and `synth`.
 
+Lint and elab run at the full size and at the reduced proof and layout sizes
+of `rtl/sizes.mk`. `SIZE=proof` or `SIZE=layout` selects a reduced build for
+synthesis and the proofs (microarchitecture document, section "Build sizes").
+Every test and every figure below is at the full size.
+
 ## Measured results
 
 Figures are from seed 1 under Verilator unless the target says otherwise.
