@@ -48,10 +48,13 @@ LIB_BUILDS := \
   bzd_secded_fix/DATA_W=129 \
   bzd_ram_sp/WORDS=64/WIDTH=32 \
   bzd_ram_sp/WORDS=256/WIDTH=206 \
+  bzd_ram_sp/WORDS=32/WIDTH=256 \
+  bzd_ram_sp/WORDS=16/WIDTH=256 \
   bzd_ram_sp/WORDS=1024/WIDTH=300 \
   bzd_ram_1r1w/WORDS=64/WIDTH=32 \
   bzd_ram_1r1w/WORDS=1024/WIDTH=15 \
-  bzd_ram_1r1w/WORDS=256/WIDTH=100
+  bzd_ram_1r1w/WORDS=256/WIDTH=100 \
+  bzd_ram_1r1w/WORDS=16/WIDTH=64
 
 # Expand one library build into its top and parameter words for the shell loops below
 split_build = top=$${build%%/*}; params=$${build\#*/}; params=$${params//\// }
