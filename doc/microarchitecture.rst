@@ -202,12 +202,14 @@ size, and every other width in the package is derived from these four.
 Macro              Constant       Full size Allowed values
 ================== ============== ========= ===================================
 BZD_NUM_CORES      NUM_CORES      128       power of two, 2 to 128
-BZD_NUM_TRACKERS   NUM_TRACKERS   64        power of two, 2 to 64
+BZD_NUM_TRACKERS   NUM_TRACKERS   64        power of two, 8 to 64
 BZD_NUM_SETS       NUM_SETS       1,024     power of two, 32 or more
-BZD_RETRY_DEPTH    RETRY_DEPTH    32        power of two, 2 or more
+BZD_RETRY_DEPTH    RETRY_DEPTH    32        power of two, 4 or more
 ================== ============== ========= ===================================
 
-``bzd_top`` stops elaboration on any other value. The derived constants are
+``bzd_top`` stops elaboration on any other value. The floors on trackers and
+retry entries keep the counters of free trackers and free retry entries wide
+enough for the credit counts of the lookups in flight, which reach 8. The derived constants are
 listed below (log2 is ``$clog2``).
 
 ================= ============================================== =========

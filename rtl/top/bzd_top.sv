@@ -71,19 +71,21 @@ module bzd_top
     output logic irq
 );
 
-  // Check the build size against the flit fields and the way word
+  // Check the build size against the flit fields and the way word. The issue stage
+  // compares free trackers and retry entries with credit counts of up to 8, which
+  // narrower counters would wrap, so both sizes have a floor.
   if (NUM_CORES < 2 || NUM_CORES != (1 << CORE_W) || CORE_W >= NODE_W) begin : gen_cores_check
     $error("NUM_CORES must be a power of two from 2 to 128");
   end
-  if (NUM_TRACKERS < 2 || NUM_TRACKERS > (1 << FLIT_TRK_W) || NUM_TRACKERS != (1 << TRK_W))
+  if (NUM_TRACKERS < 8 || NUM_TRACKERS > (1 << FLIT_TRK_W) || NUM_TRACKERS != (1 << TRK_W))
   begin : gen_trackers_check
-    $error("NUM_TRACKERS must be a power of two from 2 to 64");
+    $error("NUM_TRACKERS must be a power of two from 8 to 64");
   end
   if (NUM_SETS < 2 * NUM_BANKS * NUM_BANKS || NUM_SETS != (1 << SET_W)) begin : gen_sets_check
     $error("NUM_SETS must be a power of two of at least 32");
   end
-  if (RETRY_DEPTH < 2 || RETRY_DEPTH != (1 << RQ_W)) begin : gen_retry_check
-    $error("RETRY_DEPTH must be a power of two of at least 2");
+  if (RETRY_DEPTH < 4 || RETRY_DEPTH != (1 << RQ_W)) begin : gen_retry_check
+    $error("RETRY_DEPTH must be a power of two of at least 4");
   end
   if (BODY_LSB + BODY_CODE_W > WAY_WORD_W) begin : gen_word_check
     $error("the key and body codewords do not fit the way word");
