@@ -6,6 +6,7 @@ set -euo pipefail
 usage() {
   echo "usage: tools/synth.sh --top T --sdc SDC --netlist FILE --goal GOAL --threads N --units 'INSTANCE=MODULE ..'"
   echo "       --libs 'LIB ..' --hold-libs 'LIB ..' --dont-use 'PATTERN ..' --macros 'NAME=COUNT ..' -- SOURCES"
+  echo "       SOURCES are files, -f lists and +define+NAME=VALUE macros"
   exit 2
 }
 
@@ -33,10 +34,14 @@ for name in SYNTH_TOP SYNTH_SDC SYNTH_NETLIST SYNTH_GOAL SYNTH_THREADS SYNTH_UNI
   [[ -n ${!name:-} ]] || { echo "synth.sh: $name is missing"; usage; }
 done
 
-# Expand file lists into source files
+# Expand file lists into source files, and keep macros apart
 files=()
+defines=()
 while [[ $# -gt 0 ]]; do
-  if [[ $1 == -f ]]; then
+  if [[ $1 == +define+* ]]; then
+    defines+=("${1#+define+}")
+    shift
+  elif [[ $1 == -f ]]; then
     while read -r line; do
       line=${line%%//*}
       line=${line%%#*}
@@ -50,6 +55,7 @@ while [[ $# -gt 0 ]]; do
 done
 [[ ${#files[@]} -gt 0 ]] || { echo "synth.sh: no sources"; exit 1; }
 export SYNTH_FILES="${files[*]}"
+export SYNTH_DEFINES="${defines[*]}"
 export SYNTH_REPORTS
 SYNTH_REPORTS=$(dirname "$SYNTH_NETLIST")
 
@@ -57,6 +63,7 @@ SYNTH_REPORTS=$(dirname "$SYNTH_NETLIST")
 rm -f "$SYNTH_REPORTS"/*.rpt "$SYNTH_REPORTS"/summary.txt "$SYNTH_NETLIST"
 
 echo "SYNTH $SYNTH_TOP from ${#files[@]} files, goal $SYNTH_GOAL, $SYNTH_THREADS threads"
+[[ ${#defines[@]} -eq 0 ]] || echo "SYNTH macros ${defines[*]}"
 gatesyn "$tools_dir/synth.tcl" 2>&1 | tee "$SYNTH_REPORTS/gatesyn.log"
 
 echo "HOLD fast corner"

@@ -30,8 +30,16 @@ foreach unit $units {
 }
 set_keep_hierarchy -in_place {*}$unit_modules
 
+# Macros select a reduced build, and the full size has none
+set define_args {}
+if {[info exists ::env(SYNTH_DEFINES)]} {
+  foreach define $::env(SYNTH_DEFINES) {
+    lappend define_args -D $define
+  }
+}
+
 puts "SYNTH read $top"
-read_slang -top $top {*}[setting SYNTH_FILES]
+read_slang -top $top {*}$define_args {*}[setting SYNTH_FILES]
 read_sdc $sdc
 
 puts "SYNTH build for goal $goal"

@@ -48,8 +48,8 @@ SYNTH_GOAL ?= balanced
 SYNTH_UNITS := u_ingress=bzd_ingress u_dirarray=bzd_dirarray u_lookup=bzd_lookup \
   u_tracker=bzd_tracker u_protocol=bzd_protocol u_evict=bzd_evict u_csr=bzd_csr
 
-# Way banks are 16 ways of 4 banks, and the pseudo-LRU array takes two register-file macros
-SYNTH_MACROS := fakeram7_256x256=64 fakeregfile_128x64=2
+# Macros that the netlist of the selected build size must hold
+SYNTH_MACROS := $(SIZE_MACROS)
 
 SYNTH_SCRIPTS := tools/synth.sh tools/synth.tcl tools/hold.tcl tools/synth_check.py
 
