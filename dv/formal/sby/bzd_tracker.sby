@@ -42,6 +42,7 @@ pool_cut: cutpoint w:u_dut.u_search.blk_hit w:u_dut.u_search.reg_hit
 opt_clean
 
 [file bzd_tracker_fv.f]
+-f bzd_size.f
 bzd_pkg.sv
 bzd_tracker_pkg.sv
 bzd_ctl_if.sv
@@ -63,6 +64,7 @@ bzd_tracker_fv_pkg.sv
 bzd_tracker_fv.sv
 
 [files]
+bzd_size.f ${BZD_FV_SIZE}
 rtl/pkg/bzd_pkg.sv
 rtl/if/bzd_ctl_if.sv
 rtl/if/bzd_search_if.sv

@@ -11,6 +11,9 @@ FORMAL_DIR := $(BUILD)/formal
 FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc bitwuzla perl timeout
 FORMAL_RTL := $(filter-out %_chk.sv,$(wildcard rtl/tracker/*.sv))
 
+# The build size of the proofs, as a file list of its macros (empty at full size)
+FORMAL_SIZE_LIST := $(FORMAL_DIR)/size-$(or $(SIZE),full).f
+
 # Proofs on the unchanged unit, each a task of the .sby file
 FORMAL_PROOFS := locks hold count ack retry progress
 
@@ -54,7 +57,7 @@ formal:
 	done; \
 	if [[ -n $$missing ]]; then echo "formal: not installed:$$missing"; exit 1; fi
 	@rm -f $(FORMAL_RESULTS)
-	@echo "Running $(words $(FORMAL_PROOFS)) proofs and $(words $(FORMAL_FAULTS)) planted faults, $(FORMAL_JOBS) at a time"
+	@echo "Running $(words $(FORMAL_PROOFS)) proofs and $(words $(FORMAL_FAULTS)) planted faults at the $(or $(SIZE),full) size, $(FORMAL_JOBS) at a time"
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) -f $(firstword $(MAKEFILE_LIST)) $(FORMAL_RESULTS) || true; \
 	echo "Formal results"; status=0; \
@@ -78,6 +81,10 @@ formal:
 formal-ci: FORMAL_JOBS := $(shell nproc)
 formal-ci: formal
 
+$(FORMAL_SIZE_LIST): $(wildcard rtl/sizes.mk)
+	@mkdir -p $(@D)
+	@printf '%s\n' $(SIZE_DEFINES) > $@
+
 # Copy the unit, which the planted faults then change
 $(FORMAL_DIR)/rtl/unit/.done: $(FORMAL_RTL)
 	@mkdir -p $(@D)
@@ -100,7 +107,7 @@ define formal_run
 	@echo "START $(1)"
 	@rm -rf $(FORMAL_DIR)/$(1)
 	@start=$$(date +%s); \
-	BZD_FV_RTL=$(abspath $(3)) timeout $(FORMAL_TIME_LIMIT) $(SBY) -f -d $(FORMAL_DIR)/$(1) $(FORMAL_SBY) $(2) \
+	BZD_FV_RTL=$(abspath $(3)) BZD_FV_SIZE=$(abspath $(FORMAL_SIZE_LIST)) timeout $(FORMAL_TIME_LIMIT) $(SBY) -f -d $(FORMAL_DIR)/$(1) $(FORMAL_SBY) $(2) \
 	  > $(FORMAL_DIR)/$(1).log 2>&1; \
 	seconds=$$(( $$(date +%s) - start )); \
 	dir=$(FORMAL_DIR)/$(1); \
@@ -120,10 +127,10 @@ define formal_run
 	echo "DONE  $(1): $$line"
 endef
 
-$(FAULT_RESULTS): $(FORMAL_DIR)/fault-%.result: $(FORMAL_DIR)/rtl/fault-%/.done $(FORMAL_SBY)
+$(FAULT_RESULTS): $(FORMAL_DIR)/fault-%.result: $(FORMAL_DIR)/rtl/fault-%/.done $(FORMAL_SBY) $(FORMAL_SIZE_LIST)
 	$(call formal_run,fault-$*,$(or $(FAULT_$*_TASK),$*),$(FORMAL_DIR)/rtl/fault-$*,FAIL,$(FAULT_$*_FILE): $(FAULT_$*_TO))
 
-$(PROOF_RESULTS): $(FORMAL_DIR)/%.result: $(FORMAL_DIR)/rtl/unit/.done $(FORMAL_SBY)
+$(PROOF_RESULTS): $(FORMAL_DIR)/%.result: $(FORMAL_DIR)/rtl/unit/.done $(FORMAL_SBY) $(FORMAL_SIZE_LIST)
 	$(call formal_run,$*,$*,$(FORMAL_DIR)/rtl/unit,PASS,)
 
 .PHONY: formal formal-ci
