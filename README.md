@@ -87,7 +87,7 @@ calls it. `make help` lists the other targets: `model` (Murphi) and `synth`.
 Lint and elab run at the full size and at the reduced proof and layout sizes
 of `rtl/sizes.mk`. `SIZE=proof` or `SIZE=layout` selects a reduced build for
 synthesis and the proofs (microarchitecture document, section "Build sizes").
-Every test and every figure below is at the full size.
+Every test and every figure below is at the full size unless its row names another.
 
 ## Measured results
 
@@ -109,6 +109,7 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | longest acknowledgement delay in any test | 511 cycles (specification) | 507 cycles | `make test` |
 | clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, setup slack +31 ps by the layout estimate, hold +15.3 ps at the fast corner | `make synth` |
 | size | | 454,364 cells, 241,358 um2, 74,351 flip-flops, 64 + 2 macros | `make synth` |
+| size of the layout build (16 cores, 8 trackers, 128 sets, 8 retry entries) | | 166,216 cells, 199,366 um2, 27,040 flip-flops, 64 macros, setup slack +9 ps by the layout estimate | `make synth SIZE=layout` |
 | flip-flops of bzd_dirarray | at most 20,000 | 10,576 | `make synth` |
 
 Throughput is measured over whole groups of 64 requests from the 500th decided
