@@ -7,6 +7,24 @@ BUILD := build
 JOBS ?= $(shell nproc)
 BUILD_JOBS ?= 2
 
+# Compiler cache for the C++ that Verilator writes, kept under the build folder. Identical files, such as the
+# runtime library of every test and the testbench shared by two tests, then compile once. ccache keys each object
+# on the compiler, its options and the contents of the source and of every header it reads, so a changed source
+# is always compiled again. Paths under the repository are hashed as relative ones, so that the copies of the
+# mutant runs share the cache.
+CCACHE ?= $(shell command -v ccache 2> /dev/null)
+ifneq ($(CCACHE),)
+export OBJCACHE := $(CCACHE)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_MAXSIZE ?= 10G
+CCACHE_ZERO := $(CCACHE) --zero-stats > /dev/null
+CCACHE_STATS := echo "Compiler cache in $(CCACHE_DIR):"; $(CCACHE) --show-stats
+else
+CCACHE_ZERO := echo "ccache is not installed, so every build compiles all of its C++"
+CCACHE_STATS := true
+endif
+
 TOP := bzd_top
 RTL_LIST := rtl/bzd.f
 SIM_LIST := rtl/bzd_sim.f
