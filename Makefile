@@ -75,7 +75,7 @@ split_build = top=$${build%%/*}; params=$${build\#*/}; params=$${params//\// }
 
 help:
 	@echo "Targets:"
-	@echo "  ci           lint, elab, test, coverage, formal-ci and mutants-ci, as CI runs them"
+	@echo "  ci           lint, elab, test, coverage, formal-ci and mutants-ci side by side, with their times"
 	@echo "  lint         Verilator -Wall and slang on the design, its checkers and the library"
 	@echo "  elab         synthesis lint of the design and the library"
 	@echo "  test         every unit and top-level test under the simulator and Verilator"
@@ -91,15 +91,28 @@ help:
 	@echo "  clean        remove $(BUILD)/"
 	@echo "Variables: JOBS=$(JOBS) BUILD_JOBS=$(BUILD_JOBS) SEEDS (overrides every test's seeds)"
 
-# Run every CI step, the mutants last since they judge each test from the results of make test
+# Run every CI stage, side by side where they do not depend on each other. Each stage keeps its own log and
+# result under $(CI_DIR), and the summary prints the time of each. The mutants judge each test from the results
+# that make test left, so they start once test ends.
+CI_DIR := $(BUILD)/ci
+CI_STAGES := lint elab test coverage formal-ci mutants-ci
+CI_FORMAL_JOBS ?= 3
+
 ci:
-	@status=0; \
-	$(MAKE) --no-print-directory -k lint elab || status=1; \
-	$(MAKE) --no-print-directory test || status=1; \
-	$(MAKE) --no-print-directory coverage || status=1; \
-	$(MAKE) --no-print-directory formal-ci || status=1; \
-	$(MAKE) --no-print-directory mutants-ci || status=1; \
-	exit $$status
+	@rm -rf $(CI_DIR)
+	@mkdir -p $(CI_DIR)
+	@date +%s > $(CI_DIR)/start
+	@$(CCACHE_ZERO)
+	@$(MAKE) --no-print-directory $(addprefix ci-stage-,$(CI_STAGES))
+	@$(CCACHE_STATS)
+	@dv/scripts/ci_summary $(CI_DIR) $(CI_STAGES)
+
+ci-stage-%: FORCE
+	@dv/scripts/ci_stage $* $(CI_DIR) $(MAKE) --no-print-directory $* $(ci_stage_$*_VARS)
+
+ci-stage-mutants-ci: ci-stage-test
+
+ci_stage_formal-ci_VARS = FORMAL_JOBS=$(CI_FORMAL_JOBS)
 
 # Lint
 
