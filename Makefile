@@ -193,7 +193,7 @@ $(TEST_DIR)/%/sim/results: FORCE
 
 $(TEST_DIR)/%/verilator/results: FORCE
 	@dv/scripts/run_test $* verilator $(@D) "$(call test_seeds,$*)" \
-	  "$(VERILATOR) $(if $($*_CPP),--cc --exe --build $(abspath $($*_CPP)),--binary --timing) $(VERILATOR_TEST_FLAGS) --top-module $($*_TOP) --Mdir $(@D)/obj -o sim $($*_FLAGS) $($*_SOURCES)" \
+	  "$(VERILATOR) $(if $($*_CPP),--cc --exe --build $(abspath $($*_CPP)),--binary --timing) $(VERILATOR_TEST_FLAGS) --top-module $($*_TOP) --Mdir $(@D)/obj -o sim $($*_FLAGS) $($*_VERILATOR_FLAGS) $($*_SOURCES)" \
 	  "$(@D)/obj/sim $(VERILATOR_RUN_FLAGS) +verilator+seed+{seed} $($*_ARGS)"
 
 # Protocol models, outside CI

@@ -10,6 +10,12 @@ LOOKUP_TB_RTL := rtl/pkg/bzd_pkg.sv rtl/lib/bzd_secded_pkg.sv \
   rtl/protocol/bzd_proto_decide.sv \
   $(sort $(wildcard rtl/lib/*_chk.sv) $(foreach unit,$(LOOKUP_TB_UNITS),$(wildcard $(unit)/*_chk.sv)))
 
+# Verilator build only. The initial block that runs the cases becomes one coroutine that Verilator cannot split,
+# and it alone set the length of the build, so loops of more than 8 passes stay rolled (which halves it) and the hot
+# code is compiled without optimization. Smaller files and functions let the rest build on every job.
+LOOKUP_TB_VERILATOR_FLAGS := --unroll-count 8 --output-split 5000 --output-split-cfuncs 5000 \
+  -MAKEFLAGS OPT_FAST=-O0
+
 # Hazard cases, random traffic, then a reset in mid-traffic into plain sparse mode with hashing
 TESTS += lookup_unit
 
@@ -17,6 +23,7 @@ lookup_unit_TOP := tb_bzd_lookup
 lookup_unit_SOURCES := $(LOOKUP_TB_RTL) dv/unit/lookup/bzd_lookup_ref.sv dv/unit/lookup/bzd_lookup_board.sv \
   dv/unit/lookup/tb_bzd_lookup.sv
 lookup_unit_FLAGS := +incdir+dv/unit/lookup
+lookup_unit_VERILATOR_FLAGS := $(LOOKUP_TB_VERILATOR_FLAGS)
 lookup_unit_ARGS := +test=all +requests=6000
 lookup_unit_SEEDS := 1 2 3
 
@@ -26,5 +33,6 @@ TESTS += lookup_recover
 lookup_recover_TOP := tb_bzd_lookup
 lookup_recover_SOURCES := $(lookup_unit_SOURCES)
 lookup_recover_FLAGS := $(lookup_unit_FLAGS)
+lookup_recover_VERILATOR_FLAGS := $(LOOKUP_TB_VERILATOR_FLAGS)
 lookup_recover_ARGS := +test=recover
 lookup_recover_SEEDS := 1 2
