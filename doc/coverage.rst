@@ -199,9 +199,15 @@ then about a minute for the runs, of which ``top_races``, ``top_modes`` and
 ``top_directed`` are the longest at about half a minute each. The merge and
 the report take about 10 seconds.
 
-Under a parallel make, Verilator builds through the job slots of the calling
-make, so in CI, where ``make ci`` runs with one job per core and the target
-follows ``make test``, the harness build can use every core. Without ``-j``
-it takes ``COVERAGE_BUILD_JOBS`` jobs, which is ``JOBS`` unless you set it.
-The build is the critical path, so the target adds roughly its time to
-``make ci``. It has not been timed on an idle machine.
+Without ``-j`` the harness build takes ``COVERAGE_BUILD_JOBS`` jobs, which is
+``JOBS`` unless you set it. In ``make ci`` the target runs beside ``make
+test`` rather than after it, so its builds cost CPU time but do not lengthen
+the run unless they outlast the tests. It has not been timed on an idle
+machine.
+
+Every run of the list is also a run of ``make test``, with the same seed and
+plusargs, so its counts could in principle come from the Verilator builds of
+``make test``. Those builds are kept without coverage. With it, every
+top-level run and every mutant run that builds the same harness would carry
+the counting, and the coverage writer would need ``BZD_COVERAGE_DIR`` in each
+of them. The coverage builds therefore remain separate.

@@ -18,7 +18,8 @@ You run everything from the repository root.
 ====================  ==========================================================
 Command               What it does
 ====================  ==========================================================
-``make ci``           ``lint``, ``elab`` and ``test`` in that order, as CI runs them
+``make ci``           every CI stage as CI runs them, side by side, with the time
+                      of each (see `CI stages`_)
 ``make lint``         Verilator ``-Wall`` and slang on the design, the design with
                       its checkers, and each library build
 ``make elab``         synthesis lint of the design and each library build, which
@@ -49,22 +50,24 @@ Each folder under ``dv/`` or ``dv/unit/`` that has tests holds a
 ``tests.mk``. The Makefile reads all of them, so you add a test by adding
 lines to the ``tests.mk`` of your folder, or by creating one.
 
-=====================  ===========================================================
-Variable               Meaning
-=====================  ===========================================================
-``TESTS += NAME``      declares the test. Names must be unique, so begin them
-                       with the unit (``tracker_retry``).
-``NAME_TOP``           the testbench module, or for a C++ harness the Verilated
-                       top module
-``NAME_SOURCES``       SystemVerilog files and ``-f`` lists, with paths from the
-                       repository root, in compile order
-``NAME_CPP``           C++ harness files. A test that sets it is built as a
-                       harness and gets no timing support.
-``NAME_FLAGS``         options for both compilers, such as ``-GDEPTH=8``,
-                       ``-DNAME`` or ``-Idv/model``
-``NAME_ARGS``          plusargs for the run, such as ``+cycles=20000``
-``NAME_SEEDS``         the seeds to run (``1`` when unset)
-=====================  ===========================================================
+========================  ===========================================================
+Variable                  Meaning
+========================  ===========================================================
+``TESTS += NAME``         declares the test. Names must be unique, so begin them
+                          with the unit (``tracker_retry``).
+``NAME_TOP``              the testbench module, or for a C++ harness the Verilated
+                          top module
+``NAME_SOURCES``          SystemVerilog files and ``-f`` lists, with paths from the
+                          repository root, in compile order
+``NAME_CPP``              C++ harness files. A test that sets it is built as a
+                          harness and gets no timing support.
+``NAME_FLAGS``            options for both compilers, such as ``-GDEPTH=8``,
+                          ``-DNAME`` or ``-Idv/model``
+``NAME_VERILATOR_FLAGS``  options for the Verilator build alone, such as
+                          ``--unroll-count 8``
+``NAME_ARGS``             plusargs for the run, such as ``+cycles=20000``
+``NAME_SEEDS``            the seeds to run (``1`` when unset)
+========================  ===========================================================
 
 The seed reaches the testbench through the simulator's own seed, so
 ``$urandom`` and ``randomize()`` follow it. A C++ harness reads
@@ -81,6 +84,91 @@ A design file list for a top-level test is given as
 ``-f rtl/bzd_sim.f -f rtl/bzd.f -f rtl/bzd_chk.f`` in ``NAME_SOURCES``, so
 that the macro models and the bound checkers are compiled with the design.
 Assertions are on in both simulators.
+
+CI stages
+---------
+
+``make ci`` runs six stages: ``lint``, ``elab``, ``test``, ``coverage``,
+``formal-ci`` and ``mutants-ci``. The first five do not depend on each other,
+so they start together and share the job slots of ``make -j``. The mutant
+runs judge each test from the results that ``make test`` left, so
+``mutants-ci`` starts when ``test`` ends. The proofs run ``CI_FORMAL_JOBS``
+(3) at a time beside the tests.
+
+Each stage writes its whole output to ``build/ci/STAGE.log`` and its verdict,
+start time and length to ``build/ci/STAGE.result``. On the console every line
+of a stage begins with its name in brackets, and a ``STAGE`` line reports its
+end. A failed stage does not stop the others. ``make ci`` ends with a table of
+every stage, with its result and its start, end and length in seconds from
+the start of the run, and it fails when any stage failed or left no result.
+
+Compiler cache
+^^^^^^^^^^^^^^
+
+Verilator builds compile their C++ through ccache when it is installed, and
+``.ci/run`` installs it from Debian's packages. The cache is kept in
+``build/ccache`` (``CCACHE_DIR``), not in your home folder. ccache keys every
+object on the compiler, its options and the contents of the source file and
+of every header that it reads, so a changed source or header is always
+compiled again and never links a stale object. The cache saves the runtime
+library of every Verilator build and the second build of a testbench that
+two tests share (``lookup_unit`` and ``lookup_recover``, ``tracker_unit`` and
+``tracker_fields``). Paths under the repository are hashed as relative ones,
+so the mutant copies in the build folder use the same cache. The simulator's
+own builds do not use it. ``make ci`` prints the cache statistics before its
+stage table.
+
+Stage times
+^^^^^^^^^^^
+
+The last CI run with the stages one after another took 2,568 seconds on 8
+cores. Its lookup testbench build under Verilator took 747 seconds, and
+``formal-ci`` took 554 seconds. The times of the stages side by side have
+not been measured yet. The stage table of the first clean ``.ci/run`` gives
+them.
+
+Verilator builds of the unit testbenches
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The initial block of the lookup testbench, which runs its cases, becomes one
+C++ coroutine that Verilator cannot split. With the default options it had
+about 184,000 lines, most of them unrolled loops (over the 64 trackers, for
+one) around inlined address functions, and its file alone set the length of
+the build.
+The tracker testbench has the same shape. Both testbenches therefore build
+under Verilator with the options below (``NAME_VERILATOR_FLAGS``), which the
+simulator does not see.
+
+=====================================  ==================================================
+Option                                 Effect
+=====================================  ==================================================
+``--unroll-count 8``                   loops of more than 8 passes stay rolled, which
+                                       halves the coroutine to about 92,000 lines
+``--output-split 5000``,               smaller files and functions, so the rest of the
+``--output-split-cfuncs 5000``         model builds on every job
+``-MAKEFLAGS OPT_FAST=-O0``            the hot code, the coroutine with it, is compiled
+                                       without optimization
+=====================================  ==================================================
+
+The lookup build was measured on the 8-core machine while other builds kept
+the load average between 28 and 57, so the wall-clock times depend mostly on
+that load. The CPU time counts Verilator and every compiler process.
+
+=================================  ====  ========================  ==============================
+Lookup testbench build             Jobs  Wall-clock time           CPU time
+=================================  ====  ========================  ==============================
+default options, last clean CI     2     747 s                     not recorded
+default options                    4     over 75 minutes, not      over 12 minutes in the
+                                         finished                  coroutine file alone
+options above                      2     850 s                     141 s
+=================================  ====  ========================  ==============================
+
+Seed 1 of ``lookup_unit`` passed on the build with the options above and took
+198 seconds of CPU time. -O1 for the hot code was also tried, and the
+coroutine file alone took more than 4 minutes of CPU time before the build
+was stopped. Function inlining, which makes up most of what remains of the
+coroutine, cannot be turned off for this testbench, because Verilator then
+refuses its functions that reach into the testbench (IMPURE).
 
 Unit testbenches
 ----------------
