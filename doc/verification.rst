@@ -127,17 +127,16 @@ cores. Its lookup testbench build under Verilator took 747 seconds, and
 not been measured yet. The stage table of the first clean ``.ci/run`` gives
 them.
 
-Verilator builds of the unit testbenches
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Verilator build of the lookup testbench
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The initial block of the lookup testbench, which runs its cases, becomes one
 C++ coroutine that Verilator cannot split. With the default options it had
 about 184,000 lines, most of them unrolled loops (over the 64 trackers, for
 one) around inlined address functions, and its file alone set the length of
 the build.
-The tracker testbench has the same shape. Both testbenches therefore build
-under Verilator with the options below (``NAME_VERILATOR_FLAGS``), which the
-simulator does not see.
+The lookup testbench therefore builds under Verilator with the options below
+(``NAME_VERILATOR_FLAGS``), which the simulator does not see.
 
 =====================================  ==================================================
 Option                                 Effect
@@ -169,6 +168,12 @@ coroutine file alone took more than 4 minutes of CPU time before the build
 was stopped. Function inlining, which makes up most of what remains of the
 coroutine, cannot be turned off for this testbench, because Verilator then
 refuses its functions that reach into the testbench (IMPURE).
+
+The tracker testbench has the same shape (one coroutine of about 80,000
+lines) and keeps the default options. With the options above its Verilator
+run alone took about 6.6 minutes of CPU time, against about half a minute
+for its coverage build with the default options, and its build was not
+finished when it was stopped, so the options were not adopted for it.
 
 Unit testbenches
 ----------------

@@ -7,18 +7,12 @@ TRACKER_TB_RTL := rtl/pkg/bzd_pkg.sv rtl/lib/bzd_secded_pkg.sv $(sort $(wildcard
   rtl/evict/bzd_evict_pacer.sv \
   $(sort $(wildcard rtl/lib/*_chk.sv rtl/tracker/*_chk.sv))
 
-# Verilator build only, for the same reason as the lookup testbench: the initial block that runs the cases is one
-# coroutine that cannot be split and set the length of the build
-TRACKER_TB_VERILATOR_FLAGS := --unroll-count 8 --output-split 5000 --output-split-cfuncs 5000 \
-  -MAKEFLAGS OPT_FAST=-O0
-
 # Directed cases, a reset, then constrained-random traffic with a reset in mid-traffic
 TESTS += tracker_unit
 
 tracker_unit_TOP := tb_bzd_tracker
 tracker_unit_SOURCES := $(TRACKER_TB_RTL) dv/unit/tracker/bzd_tracker_ref.sv dv/unit/tracker/tb_bzd_tracker.sv
 tracker_unit_FLAGS := +incdir+dv/unit/tracker
-tracker_unit_VERILATOR_FLAGS := $(TRACKER_TB_VERILATOR_FLAGS)
 tracker_unit_ARGS := +test=all +cycles=40000
 tracker_unit_SEEDS := 1 2 3
 
@@ -28,6 +22,5 @@ TESTS += tracker_fields
 tracker_fields_TOP := tb_bzd_tracker
 tracker_fields_SOURCES := $(tracker_unit_SOURCES)
 tracker_fields_FLAGS := $(tracker_unit_FLAGS)
-tracker_fields_VERILATOR_FLAGS := $(TRACKER_TB_VERILATOR_FLAGS)
 tracker_fields_ARGS := +test=fields
 tracker_fields_SEEDS := 1
