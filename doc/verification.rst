@@ -134,9 +134,8 @@ The initial block of the lookup testbench, which runs its cases, becomes one
 C++ coroutine that Verilator cannot split. With the default options it had
 about 184,000 lines, most of them unrolled loops (over the 64 trackers, for
 one) around inlined address functions, and its file alone set the length of
-the build.
-The lookup testbench therefore builds under Verilator with the options below
-(``NAME_VERILATOR_FLAGS``), which the simulator does not see.
+the build. The lookup testbench therefore builds under Verilator with the
+options below (``NAME_VERILATOR_FLAGS``), which the simulator does not see.
 
 =====================================  ==================================================
 Option                                 Effect
@@ -153,14 +152,17 @@ The lookup build was measured on the 8-core machine while other builds kept
 the load average between 28 and 57, so the wall-clock times depend mostly on
 that load. The CPU time counts Verilator and every compiler process.
 
-=================================  ====  ========================  ==============================
-Lookup testbench build             Jobs  Wall-clock time           CPU time
-=================================  ====  ========================  ==============================
-default options, last clean CI     2     747 s                     not recorded
-default options                    4     over 75 minutes, not      over 12 minutes in the
-                                         finished                  coroutine file alone
-options above                      2     850 s                     141 s
-=================================  ====  ========================  ==============================
+=================================  ====  ===============  ==============
+Lookup testbench build             Jobs  Wall-clock time  CPU time
+=================================  ====  ===============  ==============
+default options, last clean CI     2     747 s            not recorded
+default options                    4     5,299 s          1,114 s
+options above                      2     850 s            141 s
+=================================  ====  ===============  ==============
+
+With the default options the coroutine file alone took over 12 minutes of
+CPU time, and every other file had been compiled within the first 6 minutes
+of the build.
 
 Seed 1 of ``lookup_unit`` passed on the build with the options above and took
 198 seconds of CPU time. -O1 for the hot code was also tried, and the
