@@ -164,8 +164,13 @@ With the default options the coroutine file alone took over 12 minutes of
 CPU time, and every other file had been compiled within the first 6 minutes
 of the build.
 
-Seed 1 of ``lookup_unit`` passed on the build with the options above and took
-198 seconds of CPU time. -O1 for the hot code was also tried, and the
+The hot code at -O0 runs slower. Seed 1 of ``lookup_unit`` passed on both
+builds, and took 27 seconds of CPU time on the default build against 198
+seconds on the build with the options above. For the three seeds of
+``lookup_unit`` the build and runs take about 1,195 seconds of CPU time with
+the default options and about 735 seconds with the options above. The same
+saving applies to every mutant run of ``lookup_unit``, since each builds the
+testbench anew. -O1 for the hot code was also tried, and the
 coroutine file alone took more than 4 minutes of CPU time before the build
 was stopped. Function inlining, which makes up most of what remains of the
 coroutine, cannot be turned off for this testbench, because Verilator then
