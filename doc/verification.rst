@@ -116,7 +116,8 @@ two tests share (``lookup_unit`` and ``lookup_recover``, ``tracker_unit`` and
 ``tracker_fields``). Paths under the repository are hashed as relative ones,
 so the mutant copies in the build folder use the same cache. The simulator's
 own builds do not use it. ``make ci`` prints the cache statistics before its
-stage table.
+stage table. When ``lookup_recover`` was built after ``lookup_unit`` with the
+same cache, all 13 of its compiler calls were cache hits.
 
 Stage times
 ^^^^^^^^^^^
