@@ -36,6 +36,8 @@ module bzd_csr
   localparam int unsigned INFO_OVERFLOW = 1;
   localparam int unsigned INFO_TYPE_LSB = 4;
   localparam int unsigned INFO_SOURCE_LSB = 8;
+  localparam int unsigned INFO_WAY_LSB = 16;
+  localparam int unsigned INFO_REGION = 20;
 
   // MODE fields
   localparam int unsigned MODE_HASH = 4;
@@ -128,6 +130,8 @@ module bzd_csr
         read_value[INFO_OVERFLOW] = err_overflow;
         read_value[INFO_TYPE_LSB+:4] = err_first.etype;
         read_value[INFO_SOURCE_LSB+:NODE_W] = err_first.source;
+        read_value[INFO_WAY_LSB+:WAY_W] = err_first.way;
+        read_value[INFO_REGION] = err_first.region;
       end
       REG_ERR_ADDR_LO: read_value = err_first.addr[ADDR_LO_W-1:0];
       REG_ERR_ADDR_HI: read_value[BADDR_W-ADDR_LO_W-1:0] = err_first.addr[BADDR_W-1:ADDR_LO_W];
@@ -247,7 +251,7 @@ module bzd_csr
   assign log_record[3] = ev_tracker.log;
   assign log_record[4] = ev_protocol.log;
   assign log_record[5] = ev_evict.log;
-  assign log_record[6] = '{etype: ELOG_REFUSED, source: '0, addr: '0};
+  assign log_record[6] = '{etype: ELOG_REFUSED, default: '0};
 
   bzd_csr_count #(
       .NUM_SOURCES(NUM_UNITS)

@@ -12,8 +12,6 @@ module bzd_dirarray
           bzd_event_if.source ev
 );
 
-  localparam logic [NODE_W-1:0] LOG_SOURCE = '1;
-
   localparam bit KEY_FITS = bzd_secded_width(KEY_DATA_W) == KEY_CODE_W;
   localparam bit BODY_FITS = bzd_secded_width(BODY_DATA_W) == BODY_CODE_W;
   localparam bit WORD_FITS = BODY_LSB + BODY_CODE_W <= WAY_WORD_W;
@@ -71,12 +69,17 @@ module bzd_dirarray
   logic          [          1:0] report_ecc          [ NUM_WAYS];
   logic          [    WAY_W-1:0] scrub_start;
   logic          [    WAY_W-1:0] scrub_way;
+  logic          [    WAY_W-1:0] lost_key_way;
+  logic          [    WAY_W-1:0] lost_body_way;
+  logic          [    WAY_W-1:0] log_way;
 
   // Error events
   logic                          event_corrected;
   logic                          event_uncorrectable;
   logic                          event_log;
   logic          [          3:0] event_type;
+  logic          [    WAY_W-1:0] event_way;
+  bzd_key_t                      event_key;
 
   // Walk every row after reset
   bzd_dirarray_walk u_walk (
@@ -238,6 +241,24 @@ module bzd_dirarray
       .s3_bits  (arr.s3_plru)
   );
 
+  // Find the lowest lost key and the lowest lost body
+  always_comb begin
+    lost_key_way  = '0;
+    lost_body_way = '0;
+    for (int way = NUM_WAYS - 1; way >= 0; way--) begin
+      if (way_ue_key[way]) lost_key_way = WAY_W'(way);
+      if (way_ue_body[way]) lost_body_way = WAY_W'(way);
+    end
+  end
+
+  // Log the way of the worst error: the lowest lost key, else the lowest lost body, else the way
+  // offered for write-back
+  always_comb begin
+    if (way_ue_key != '0) log_way = lost_key_way;
+    else if (way_ue_body != '0) log_way = lost_body_way;
+    else log_way = scrub_way;
+  end
+
   // Count each lookup once per kind and log the worst way
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -255,15 +276,27 @@ module bzd_dirarray
     end
   end
 
-  // The address is left zero, because the array holds no home id to rebuild it
+  // Keep the logged way and its corrected key
+  always_ff @(posedge clk) begin
+    event_way <= log_way;
+    event_key <= s3_entry[log_way].key;
+  end
+
+  // Hand the key to the lookup, which holds the home id and the set to rebuild the address
+  assign arr.log_key_lost = event_type == ELOG_UE_KEY;
+  assign arr.log_region = !arr.log_key_lost && event_key.valid && event_key.fmt == FMT_REGION;
+  assign arr.log_tag = event_key.tag;
+
   always_comb begin
     ev.ev               = '0;
     ev.ev.corrected     = 2'(event_corrected);
     ev.ev.uncorrectable = 2'(event_uncorrectable);
     ev.log_valid        = event_log;
     ev.log.etype        = event_type;
-    ev.log.source       = LOG_SOURCE;
-    ev.log.addr         = '0;
+    ev.log.source       = '0;
+    ev.log.way          = event_way;
+    ev.log.region       = arr.log_region;
+    ev.log.addr         = arr.log_addr;
   end
 
 endmodule

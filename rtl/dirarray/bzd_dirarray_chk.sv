@@ -25,6 +25,7 @@ module bzd_dirarray_chk
     input logic       [ NUM_WAYS-1:0] s3_reg_own,
     input logic       [   PLRU_W-1:0] s3_plru,
     input logic                       log_valid,
+    input bzd_elog_t                  log,
     // Internal
     input logic                       walk_active,
     input logic       [NUM_BANKS-1:0] read_bank,
@@ -52,6 +53,11 @@ module bzd_dirarray_chk
   logic       [    SET_W-1:0] s2_set;
   bzd_entry_t                 written       [NUM_SETS] [NUM_WAYS];
   bzd_entry_t                 expected      [NUM_WAYS];
+  logic       [          1:0] past_ecc      [NUM_WAYS];
+  logic       [    SET_W-1:0] s3_set;
+  logic       [    SET_W-1:0] s4_set;
+  logic       [          1:0] log_code;
+  logic                       log_way_ok;
 
   assign wr_go = wr_valid && wr_mask != '0;
 
@@ -180,6 +186,39 @@ module bzd_dirarray_chk
   a_log_after_lookup :
   assert property (@(posedge clk) disable iff (!rst_n) log_valid |-> $past(s3_valid));
 
+  // Keep the ways as reported and the set, to judge the record
+  always_ff @(posedge clk) begin
+    for (int way = 0; way < NUM_WAYS; way++) past_ecc[way] <= s3_ecc[way];
+    s3_set <= s2_set;
+    s4_set <= s3_set;
+  end
+
+  always_comb begin
+    case (bzd_elog_e'(log.etype))
+      ELOG_UE_KEY: log_code = ECC_UE_KEY;
+      ELOG_UE_BODY: log_code = ECC_UE_BODY;
+      default: log_code = ECC_CORR;
+    endcase
+    log_way_ok = past_ecc[log.way] == log_code;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (WAY_W'(way) < log.way && past_ecc[way] == log_code) log_way_ok = 1'b0;
+      if (log_code != ECC_UE_KEY && past_ecc[way] == ECC_UE_KEY) log_way_ok = 1'b0;
+      if (log_code == ECC_CORR && past_ecc[way] == ECC_UE_BODY) log_way_ok = 1'b0;
+    end
+  end
+
+  // The record names the lowest way of its kind, a lost key before a lost body before a correction
+  a_log_names_worst_way :
+  assert property (@(posedge clk) disable iff (!rst_n) log_valid |-> log_way_ok);
+  a_log_known :
+  assert property (@(posedge clk) disable iff (!rst_n) log_valid |-> !$isunknown(log));
+  a_log_lost_key_names_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_valid && log.etype == ELOG_UE_KEY |-> !log.region && log.addr == BADDR_W'(s4_set));
+
+  c_log_region_entry :
+  cover property (@(posedge clk) disable iff (!rst_n) log_valid && log.region);
+
   c_patch_from_drain :
   cover property (@(posedge clk) disable iff (!rst_n) drain_in_s2);
   c_write_in_s1 :
@@ -214,6 +253,7 @@ bind bzd_dirarray bzd_dirarray_chk u_bzd_dirarray_chk (
     .s3_reg_own   (arr.s3_reg_own),
     .s3_plru      (arr.s3_plru),
     .log_valid    (ev.log_valid),
+    .log          (ev.log),
     .walk_active  (walk_active),
     .read_bank    (read_bank),
     .way_wr_en    (way_wr_en),

@@ -35,6 +35,12 @@ interface bzd_array_if;
   // Free write-buffer slots per bank
   logic [WB_CNT_W-1:0] wb_free[NUM_BANKS];
 
+  // Entry of the S4 ECC log record, whose address the lookup rebuilds
+  logic log_key_lost;
+  logic log_region;
+  logic [TAG_W-1:0] log_tag;
+  logic [BADDR_W-1:0] log_addr;
+
   modport array(
       input rd_valid,
       input rd_set,
@@ -57,7 +63,11 @@ interface bzd_array_if;
       input plru_wr_valid,
       input plru_wr_set,
       input plru_wr_bits,
-      output wb_free
+      output wb_free,
+      output log_key_lost,
+      output log_region,
+      output log_tag,
+      input log_addr
   );
 
   modport lookup(
@@ -82,6 +92,10 @@ interface bzd_array_if;
       output plru_wr_valid,
       output plru_wr_set,
       output plru_wr_bits,
-      input wb_free
+      input wb_free,
+      input log_key_lost,
+      input log_region,
+      input log_tag,
+      output log_addr
   );
 endinterface

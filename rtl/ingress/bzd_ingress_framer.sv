@@ -212,7 +212,7 @@ module bzd_ingress_framer
 
   always_ff @(posedge clk) begin
     if (reject) begin
-      log_record <= '{etype: reject_type, source: msg_hdr.src, addr: msg_hdr.addr};
+      log_record <= '{etype: reject_type, source: msg_hdr.src, addr: msg_hdr.addr, default: '0};
     end
   end
 

@@ -61,6 +61,9 @@ module bzd_lookup
   // Flush step record
   bzd_lkp_s5_t flush_s5;
 
+  // Entry of the array's ECC record
+  logic [BADDR_W-1:0] log_entry_addr;
+
   // S5 results
   logic [NUM_WAYS-1:0] wr_mask;
   bzd_entry_t [NUM_WAYS-1:0] wr_entry;
@@ -336,6 +339,12 @@ module bzd_lookup
       .bcast(bcast),
       .bcast_locks(bcast_locks)
   );
+
+  // Name the entry of the array's ECC record in its S4 cycle, by set alone when its key is lost
+  assign log_entry_addr = lkp_entry_addr(
+      arr.log_region, arr.log_tag, s4.key.set, home_id, ctl.rlog, ctl.hash
+  );
+  assign arr.log_addr = arr.log_key_lost ? BADDR_W'(s4.key.set) : log_entry_addr;
 
   assign arr.wr_mask = wr_mask;
   assign vic.bl_set  = s5.key.set;

@@ -64,8 +64,6 @@ module bzd_lookup_commit
   logic [NUM_CORES-1:0] requester_bit;
   logic victim_region;
   logic victim_owned;
-  logic [BADDR_W-1:0] block_addr;
-  logic [3:0] offset_mask;
   logic [BADDR_W-1:0] victim_addr;
   logic [GROUP_BLOCKS-1:0] recover_mask;
 
@@ -110,10 +108,9 @@ module bzd_lookup_commit
   assign victim_region = victim_entry.key.fmt == FMT_REGION;
   assign victim_owned = victim_region || victim_entry.body.state == BST_EM;
   // Name a region victim by its first block
-  assign block_addr = bzd_unmap(victim_entry.key.tag, s5.key.set, home_id, rlog, hash);
-  assign offset_mask = 4'((5'd1 << rlog) - 5'd1);
-  assign victim_addr = victim_region ? {block_addr[BADDR_W-1:4], block_addr[3:0] & ~offset_mask}
-                                     : block_addr;
+  assign victim_addr = lkp_entry_addr(
+      victim_entry.key.fmt, victim_entry.key.tag, s5.key.set, home_id, rlog, hash
+  );
   assign recover_mask = victim_region ? bzd_region_mask(victim_addr, rlog)
                                       : lkp_block_bit(victim_addr[3:0]);
 

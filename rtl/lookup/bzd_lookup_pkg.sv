@@ -125,6 +125,18 @@ package bzd_lookup_pkg;
     return ~TAG_W'((32'd1 << rlog) - 32'd1);
   endfunction
 
+  // Address of the block of a block entry, or of the first block of a region entry
+  function automatic logic [BADDR_W-1:0] lkp_entry_addr(
+      input logic fmt, input logic [TAG_W-1:0] tag, input logic [SET_W-1:0] set,
+      input logic [HOME_W-1:0] home_id, input logic [RLOG_W-1:0] rlog, input logic hash);
+    logic [BADDR_W-1:0] addr;
+    logic [3:0] offset_mask;
+    addr = bzd_unmap(tag, set, home_id, rlog, hash);
+    offset_mask = 4'((5'd1 << rlog) - 5'd1);
+    if (fmt == FMT_REGION) addr[3:0] = addr[3:0] & ~offset_mask;
+    return addr;
+  endfunction
+
   function automatic logic [GROUP_BLOCKS-1:0] lkp_block_bit(input logic [3:0] rbi);
     return GROUP_BLOCKS'(1) << rbi;
   endfunction

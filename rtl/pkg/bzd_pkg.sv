@@ -371,9 +371,12 @@ package bzd_pkg;
     ELOG_REFUSED      = 4'd13
   } bzd_elog_e;
 
+  // Way and region name the entry of an ECC record and are zero in every other record
   typedef struct packed {
     logic [3:0] etype;
     logic [NODE_W-1:0] source;
+    logic [WAY_W-1:0] way;
+    logic region;
     logic [BADDR_W-1:0] addr;
   } bzd_elog_t;
 

@@ -216,7 +216,7 @@ module bzd_tracker_screen
     end else begin
       ev.rejected <= {1'b0, reject};
       log_valid   <= reject;
-      if (reject) log <= '{etype: ELOG_ACK, source: NODE_W'(ack.src), addr: ack.addr};
+      if (reject) log <= '{etype: ELOG_ACK, source: NODE_W'(ack.src), addr: ack.addr, default: '0};
     end
   end
 
