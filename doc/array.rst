@@ -16,7 +16,8 @@ Port                    Use
 ``clk``, ``rst_n``      clock and synchronous active-low reset
 ``ctl``                 ``bzd_ctl_if.array``: ``init_busy`` out
 ``arr``                 ``bzd_array_if.array``: read, S3 result, write
-                        record, pseudo-LRU update, free write records
+                        record, pseudo-LRU update, free write records,
+                        entry of the ECC log record
 ``ev``                  ``bzd_event_if.source``: ECC counts and log records
 ======================= ===================================================
 
@@ -225,9 +226,15 @@ For every lookup at S3, the array reports in the next cycle one corrected
 event if any way has ``ECC_CORR`` and one uncorrectable event if any way has
 ``ECC_UE_BODY`` or ``ECC_UE_KEY``. A lookup that sees any of them also sends
 one log record, with type ``ELOG_UE_KEY`` if any way lost its key, else
-``ELOG_UE_BODY`` if any way lost its body, else ``ELOG_CORRECTED``. The
-record carries source 0xFF and address 0, because the array holds no home id
-from which to rebuild the block address.
+``ELOG_UE_BODY`` if any way lost its body, else ``ELOG_CORRECTED``. The record
+names the lowest way of its type, or for a correction the way offered for
+write-back, and carries source 0 and the region flag of that way. The array
+registers the corrected key of that way with the record and hands it to the
+lookup on ``arr.log_key_lost``, ``arr.log_region`` and ``arr.log_tag``. The
+lookup, which holds the home id and the set, returns the address field on
+``arr.log_addr`` in the same cycle: the set index for a lost key, else the
+address rebuilt from the key as for a victim. The layout is given in the
+interface specification, section "Error log".
 
 The rules by which these events are counted, and by which a corrected way is
 written back, are given in the interface specification, section

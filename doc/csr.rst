@@ -74,7 +74,9 @@ Error log
 ---------
 
 Each unit can send one log record per cycle, and the block adds its own for
-refused mode writes. Records are registered on arrival and logged one cycle
+refused mode writes. The array sends the ECC records, with the address that
+the lookup rebuilds in the same cycle, and every other unit sends way 0 and
+region flag 0. Records are registered on arrival and logged one cycle
 later. The log keeps the first record after it was cleared. When several
 records arrive in one cycle and the log is empty, the first of them in this
 order is kept: ingress, array, lookup, tracker, protocol, evict, register
@@ -83,7 +85,7 @@ ERR_COUNT saturates at 0xFFFFFFFF. The overflow bit is set as soon as the log
 has counted more than one record.
 
 Writing 1 to ERR_INFO bit 0 clears the valid and overflow bits, the type,
-source and address, and ERR_COUNT. A record that is logged in the cycle of
+source, way, region flag and address, and ERR_COUNT. A record that is logged in the cycle of
 the clearing write becomes the first record after the clear.
 
 Interrupt

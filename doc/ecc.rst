@@ -70,7 +70,8 @@ A corrected word is written back whole, key copies and body, with fresh check
 bits. The directory array offers one corrected way per lookup for write-back,
 chosen in turn, and leaves the other corrected ways of the set to later
 lookups. The choice and the way the errors are counted are specified in the
-interface specification, section "Uncorrectable errors". A stuck bit is
+interface specification, section "Uncorrectable errors", and the record that
+names the way in section "Error log". A stuck bit is
 corrected again on every read, so it is written back each time it is chosen,
 and the rotation lets the other corrected ways of its set be chosen in between.
 

@@ -536,13 +536,13 @@ for a block that the core has dropped (an InvAck, or a FwdAck without data, in
 which case the block is read from the LLC).
 
 An uncorrectable body in an invalid entry loses nothing and counts as
-corrected. ECC log records carry source 0xFF and address 0, because the array
-that logs them holds no home id to rebuild an address.
+corrected.
 
 Errors are counted by the lookups that see them, flush steps included. ``CNT_CORR`` counts lookups,
 not ways. A lookup adds one to ``CNT_CORR`` and writes one log record when at
 least one way of its set reads with a correctable error, and adds one to
-``CNT_UNCORR`` when at least one way reads as uncorrectable. A lookup sees the
+``CNT_UNCORR`` when at least one way reads as uncorrectable. Its one record
+has the worst type that it saw and names one way (see "Error log"). A lookup sees the
 set as the macros hold it with every write record of the lookups of that set
 issued three or more cycles before it applied. The records of the two lookups
 issued one and two cycles before it are still on their way, so a way that they
@@ -607,9 +607,11 @@ Offset Name          Access Fields
 0x018  IRQ_EN        RW     [0] rejected, [1] stale, [2] corrected, [3] uncorrectable,
                             [4] refused (reset 0x1D)
 0x01C  IRQ_STATUS    W1C    same bits, set when an event of the class is logged
-0x020  ERR_INFO      RW     [0] valid, [1] overflow, [7:4] type, [15:8] source;
-                            writing 1 to bit 0 clears the log
-0x024  ERR_ADDR_LO   RO     block address bits 31:0 of the first error
+0x020  ERR_INFO      RW     [0] valid, [1] overflow, [7:4] type, [15:8] source,
+                            [19:16] way, [20] region entry; writing 1 to bit 0
+                            clears the log
+0x024  ERR_ADDR_LO   RO     block address bits 31:0 of the first error, or its
+                            set index in [9:0] for a lost key (type 12)
 0x028  ERR_ADDR_HI   RO     [9:0] block address bits 41:32
 0x02C  ERR_COUNT     RO     errors logged since the log was cleared (saturating)
 0x040  CNT_LOOKUP    RW     lookups decided (requests, retries included, flush steps
@@ -627,13 +629,54 @@ Offset Name          Access Fields
 ====== ============= ====== ===========================================================
 
 Counters are 32 bits, wrap, reset to 0, and are cleared by any write. The error
-log keeps the first error after it was cleared with its type, source and
-address. Every logged error, the first included, increments ERR_COUNT, and
-every error after the first sets the overflow bit. A refused MODE write is
+log keeps the first error after it was cleared with its type, source, way,
+region flag and address. Every logged error, the first included, increments
+ERR_COUNT, and every error after the first sets the overflow bit. A refused MODE write is
 logged with source 0 and address 0. Writes to read-only registers are ignored
 without an error, and ``pstrb`` and ``pprot`` are not decoded. ``irq`` is
 high while any bit of IRQ_STATUS is set whose IRQ_EN bit is set. Stale events
 are logged like errors, but their class is disabled for the interrupt at reset.
+
+Error log
+---------
+
+The log keeps one record with a type, a source, a way, a region flag and a
+42-bit address field (ERR_ADDR_HI bits 9:0 above ERR_ADDR_LO). A record of a
+rejected, stale or refused event carries the source id and the block address
+of the message that caused it, or source 0 and address 0 for a refused MODE
+write, and its way and region flag are 0. An ECC record names the way that the
+lookup found in error and carries source 0. ERR_INFO bits 3:2 and 31:21 read 0.
+
+====== ================ ====== ========================= ==================================================
+Type   Error            Way    Region flag               Address field
+====== ================ ====== ========================= ==================================================
+10     corrected        way    1 for a region entry      the block address of a block entry, or the first
+                                                         block of a region entry (the block-index bits
+                                                         below the applied region size are 0)
+11     lost body        way    1 for a region entry      as for type 10, since the key is intact
+12     lost key         way    0                         the set index in bits 9:0, every other bit 0
+====== ================ ====== ========================= ==================================================
+
+The lookup rebuilds the address of types 10 and 11 from the corrected key, the
+set and the applied mode, as it rebuilds the address of a victim. Every ECC
+record comes from the read of a lookup at S3, flush steps and lookups that only
+write back a corrected way included, so all of them have this layout. A lookup
+that sees several errors logs one record, of the worst type it saw, with the
+way chosen as follows:
+
+* a lost key (type 12): the lowest way read with both key copies lost;
+* else a lost body (type 11): the lowest way read with a lost body;
+* else a corrected error (type 10): the corrected way that the lookup offers for
+  write-back (see Uncorrectable errors).
+
+Ways are judged as the lookup reads them, so a way that one of the two lookups
+of the set issued just before it rewrites is named again, as it is counted
+again. Note that a lookup that invalidates a lost key and recovers a lost body
+in the same decision logs only the lost key, so the address of that recovery
+is in no record. A corrected error in an invalid way is logged with region
+flag 0 and the address that its stored tag gives, which names no tracked
+block. Writing 1 to ERR_INFO bit 0 clears the way and the region flag with the
+rest of the record.
 
 Modes
 -----

@@ -88,6 +88,9 @@ arr.wr_*           S5      The decision's write record (set, ways, full new entr
 arr.wb_free        live    Free write-buffer slots at the start of the cycle. The slots
                            are shared by the four banks, so every bank reports the same
                            count.
+arr.log_*          S4      The key of the way that the array's ECC record names
+                           (``log_key_lost``, ``log_region``, ``log_tag``), and the
+                           address field that the lookup returns for it (``log_addr``).
 srch.srch_*        S1      Block address, set, and the retry entry of a retried lookup.
 srch results       S3      Locks and older retry entries as of the S2 cycle, so including
                            every allocation and park captured by the end of the S1 cycle.

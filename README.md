@@ -135,8 +135,9 @@ request over the window. Layout (`make pnr`) has not been run.
 - A hostile core that answers a recovery BackInv can write any block of the
   recovered region to the LLC, and the specification gives no bound for many
   overlapping recoveries within the storm bound of 4,000 cycles.
-- ECC log records carry address 0, also for a recovery, which rebuilds the
-  address.
+- A lookup that invalidates a lost key and recovers a lost body in one
+  decision logs only the lost key, so the address of that recovery is in no
+  error-log record.
 - The harness answers requests that a new mapping sends to another home from a
   stand-in home that serves them from memory, so coherence at other homes is
   not modelled.
