@@ -50,6 +50,13 @@ package bzd_lookup_board_pkg;
     bit [GEN_W-1:0] recover_gen;
   } decision_t;
 
+  // ECC error placed by the testbench, and the entry that its way held then
+  typedef struct {
+    int etype;
+    bit valid;
+    ref_entry_t e;
+  } ecc_mark_t;
+
   // Every signal the checks read in one cycle
   typedef struct {
     int cycle;
@@ -102,6 +109,7 @@ package bzd_lookup_board_pkg;
     bzd_elog_t lookup_log;
     bzd_events_t ev_array;
     bit array_log_valid;
+    bzd_elog_t array_log;
     bzd_events_t ev_evict;
     bit evict_log_valid;
     bit flush_issue;
@@ -177,6 +185,12 @@ package bzd_lookup_board_pkg;
     int cleared_now_set;
     bit [NUM_WAYS-1:0] cleared_now;
 
+    // ECC errors placed by the testbench, by set and way, and the array's records that named them
+    ecc_mark_t ecc_marks[int][int];
+    int ecc_named[int][int];
+    int ecc_records;
+    int ecc_records_unnamed;
+
     function new(bit [HOME_W-1:0] home_id, bit [RLOG_W-1:0] region_log, bit hashed, bit lazy_merge);
       home = home_id;
       rlog = region_log;
@@ -208,6 +222,8 @@ package bzd_lookup_board_pkg;
       min_wb_free = WB_DEPTH;
       write_hold_cycles = 0;
       expected_corrected = 0;
+      ecc_records = 0;
+      ecc_records_unnamed = 0;
       foreach (stat_parks_by_kind[k]) stat_parks_by_kind[k] = 0;
       for (int set = 0; set < NUM_SETS; set++) begin
         for (int way = 0; way < NUM_WAYS; way++) shadow[set][way] = '0;
@@ -557,8 +573,26 @@ package bzd_lookup_board_pkg;
       return ways;
     endfunction
 
+    // Record an ECC error placed in a way, with the reference entry that the way holds
+    function void mark_ecc(int set, int way, int etype);
+      ecc_mark_t m;
+      m.etype = etype;
+      m.valid = shadow[set][way].key.valid;
+      m.e = '0;
+      if (m.valid) begin
+        int index = dir.find_entry(set, from_array(shadow[set][way], SET_W'(set), home, rlog, hash));
+        check(index >= 0, $sformatf("error placed in way %0d of set %0d, which holds no reference entry",
+                                    way, set));
+        if (index >= 0) m.e = dir.sets[set][index];
+        else m.valid = 0;
+      end
+      ecc_marks[set][way] = m;
+      ecc_named[set][way] = 0;
+    endfunction
+
     // Record a way made uncorrectable by the testbench
     function void mark_lost(int set, int way, bit key);
+      mark_ecc(set, way, key ? ELOG_UE_KEY : ELOG_UE_BODY);
       if (!lost_body.exists(set)) lost_body[set] = '0;
       if (!lost_key.exists(set)) lost_key[set] = '0;
       if (key) lost_key[set][way] = 1'b1;
@@ -1301,8 +1335,50 @@ package bzd_lookup_board_pkg;
       if (paced[found].pending == '0) paced.delete(found);
     endfunction
 
+    // The array's ECC record of the lookup in S4 names a way where the testbench placed an error of
+    // its type. A corrected or lost body names the entry that the way held, a lost key the set.
+    function void check_array_log(lookup_sample_t s);
+      bzd_elog_t r = s.array_log;
+      int set = -1;
+      int way = int'(r.way);
+      ecc_mark_t m;
+      bit ok;
+      if (!s.array_log_valid) return;
+      ecc_records++;
+      foreach (issued[k]) if (issued[k].cycle == cycle - 3) set = int'(issued[k].set);
+      check(set >= 0, "ECC record with no lookup in S4");
+      if (set < 0) return;
+      if (!ecc_marks.exists(set) || !ecc_marks[set].exists(way)) begin
+        check(0, $sformatf("ECC record type %0d names way %0d of set %0d, where no error was placed",
+                           r.etype, way, set));
+        return;
+      end
+      m = ecc_marks[set][way];
+      case (r.etype)
+        ELOG_UE_KEY: ok = m.etype == ELOG_UE_KEY && !r.region && r.addr == BADDR_W'(set);
+        ELOG_UE_BODY, ELOG_CORRECTED:
+        ok = m.etype == int'(r.etype) && r.region == (m.valid && m.e.region) &&
+            (!m.valid || r.addr == m.e.base);
+        default: ok = 0;
+      endcase
+      ok = ok && r.source == '0;
+      check(ok, $sformatf(
+            "ECC record type %0d source %0d way %0d region %0d addr %h in set %0d, placed type %0d on %s",
+            r.etype, r.source, way, r.region, r.addr, set, m.etype,
+            m.valid ? entry_text(m.e) : "an invalid way"));
+      if (ok) ecc_named[set][way]++;
+      if (ok && !m.valid && r.etype != ELOG_UE_KEY) ecc_records_unnamed++;
+    endfunction
+
+    // Records that named a way since its error was placed
+    function int named(int set, int way);
+      if (!ecc_named.exists(set) || !ecc_named[set].exists(way)) return 0;
+      return ecc_named[set][way];
+    endfunction
+
     // Event counts of the lookup, and stale records in the error log
     function void count_events(lookup_sample_t s);
+      check_array_log(s);
       ev_totals["lookup"] += int'(s.ev_lookup.lookup);
       ev_totals["region_hit"] += int'(s.ev_lookup.region_hit);
       ev_totals["demotion"] += int'(s.ev_lookup.demotion);
@@ -1432,6 +1508,8 @@ package bzd_lookup_board_pkg;
             "the array logs %0d records for %0d corrected and %0d uncorrectable lookups",
             ev_totals["array_log"], ev_totals["corrected"], ev_totals["uncorrectable"]));
       check(ev_totals["evict"] == 0, "the eviction unit counts events");
+      $display("ECC records: %0d checked, %0d corrections or lost bodies in a way with no valid entry (address not checked)",
+               ecc_records, ecc_records_unnamed);
       $display(
           "parks by wait kind: tracker %0d, set %0d, free %0d, none %0d; full-set decisions %0d; paced BackInvs %0d",
           stat_parks_by_kind[WAIT_TRACKER], stat_parks_by_kind[WAIT_SET],

@@ -226,6 +226,7 @@ task automatic inject_body_error(bit [SET_W-1:0] set, int index);
   ->inject_now;
   #1;
   board.injected++;
+  board.mark_ecc(set, inject_way, ELOG_CORRECTED);
 endtask
 
 // A decision one or two cycles ahead of a miss changes the fold target or the victim of the miss.
@@ -391,6 +392,8 @@ task automatic case_corrected_ways();
       CORRECTED_ROW, CORRECTED_BIT);
   u_dirarray.gen_way[1].u_way.gen_bank[CORRECTED_BANK].u_ram.gen_macro.gen_row[0].gen_column[0].u_macro.inject_flip(
       CORRECTED_ROW, CORRECTED_BIT);
+  board.mark_ecc(set, 0, ELOG_CORRECTED);
+  board.mark_ecc(set, 1, ELOG_CORRECTED);
   $display("cycle %0d: corrected errors in ways 0 and 1 of set %0d", cycle, set);
 
   // Each lookup counts one corrected event and one log record
@@ -402,6 +405,9 @@ task automatic case_corrected_ways();
   check(first_writes[0] && !first_writes[1], $sformatf(
         "first lookup wrote ways %b, expected way 0 and not way 1", first_writes));
   check(second_writes[1], $sformatf("second lookup wrote ways %b, expected way 1", second_writes));
+  check(board.named(set, 0) == 1 && board.named(set, 1) == 1, $sformatf(
+        "corrected ways: %0d and %0d records named ways 0 and 1, expected one each",
+        board.named(set, 0), board.named(set, 1)));
 endtask
 
 // Flip one body bit of the way that holds a reference entry of the set. The
@@ -417,6 +423,7 @@ task automatic flip_entry(bit [SET_W-1:0] set, ref_entry_t e);
   ->inject_now;
   #1;
   board.injected++;
+  board.mark_ecc(set, inject_way, ELOG_CORRECTED);
   $display("cycle %0d: corrected error in way %0d of set %0d, %s", cycle, inject_way, set,
            entry_text(e));
 endtask
@@ -547,13 +554,16 @@ task automatic case_scrub_fairness();
   way9_clean = u_dirarray.gen_way[9].u_way.gen_bank[SCRUB_BANK].u_ram.gen_macro.gen_row[0].gen_column[0].u_macro.memory[SCRUB_ROW][SCRUB_BIT];
   u_dirarray.gen_way[9].u_way.gen_bank[SCRUB_BANK].u_ram.gen_macro.gen_row[0].gen_column[0].u_macro.inject_flip(
       SCRUB_ROW, SCRUB_BIT);
+  board.mark_ecc(set, 9, ELOG_CORRECTED);
   $display("cycle %0d: hard fault in way 2 and a soft error in way 9 of set %0d", cycle, set);
 
   // Stale Puts read the set and change nothing but the corrected ways
   for (int k = 0; k < 16; k++) begin
-    if (u_dirarray.gen_way[2].u_way.gen_bank[SCRUB_BANK].u_ram.gen_macro.gen_row[0].gen_column[0].u_macro.memory[SCRUB_ROW][SCRUB_BIT] == way2_clean)
+    if (u_dirarray.gen_way[2].u_way.gen_bank[SCRUB_BANK].u_ram.gen_macro.gen_row[0].gen_column[0].u_macro.memory[SCRUB_ROW][SCRUB_BIT] == way2_clean) begin
       u_dirarray.gen_way[2].u_way.gen_bank[SCRUB_BANK].u_ram.gen_macro.gen_row[0].gen_column[0].u_macro.inject_flip(
           SCRUB_ROW, SCRUB_BIT);
+      board.mark_ecc(set, 2, ELOG_CORRECTED);
+    end
     send(make_req(OP_PUTS, 90, block_addr(set, 30 + k, 0)));
     settle();
     while (arr.wb_free[0] != WB_CNT_W'(WB_DEPTH)) @(negedge clk);
@@ -563,6 +573,7 @@ task automatic case_scrub_fairness();
     if (lookups >= 4 && way9_lookups >= 0) break;
   end
   $display("cycle %0d: way 9 written back after %0d lookups of the set", cycle, way9_lookups);
+  check(board.named(set, 9) >= 1, "scrub fairness: no record named way 9");
   check(way9_lookups >= 1 && way9_lookups <= 2, $sformatf(
         "way 9 written back after %0d lookups, expected at most 2 beside the hard fault in way 2",
         way9_lookups));
@@ -755,9 +766,11 @@ task automatic case_lost_body(bit [SET_W-1:0] set, bit region, bit put);
   decision_t first;
   decision_t last;
   string what;
+  int lost_way;
   build_lost_set(set, block, region_e);
   lost = region ? region_e : block;
   lose_entry(set, lost, 1'b0);
+  lost_way = inject_way;
   if (put) r = region ? make_req(OP_PUTE, 4, block_addr(set, 1, 1)) :
                         make_req(OP_PUTS, 1, block_addr(set, 0, 0));
   else r = region ? make_req(OP_GETM, 9, block_addr(set, 1, 1)) :
@@ -776,6 +789,7 @@ task automatic case_lost_body(bit [SET_W-1:0] set, bit region, bit put);
         "%s: not decided after the recovery", what));
   check(board.dir.find_entry(set, lost) < 0, $sformatf("%s: %s is still tracked", what,
                                                        entry_text(lost)));
+  check(board.named(set, lost_way) >= 1, $sformatf("%s: no record named way %0d", what, lost_way));
   $display("cycle %0d: %s: recovered in cycle %0d, decided in cycle %0d", cycle, what,
            first.cycle, last.cycle);
 endtask
@@ -890,14 +904,19 @@ task automatic case_lost_key(bit [SET_W-1:0] set);
   bzd_req_t r = make_req(OP_GETS, 12, block_addr(set, 0, 0));
   decision_t first;
   int way;
+  int region_way;
   build_lost_set(set, block, region_e);
   lose_entry(set, block, 1'b1);
   way = inject_way;
 
   // A corrected way beside the lost key waits for a later lookup, so the record fits
   flip_entry(set, region_e);
+  region_way = inject_way;
   send(r);
   settle();
+  check(board.named(set, way) >= 1 && board.named(set, region_way) == 0, $sformatf(
+        "lost key: %0d records named the lost key, %0d the corrected way, expected the key alone",
+        board.named(set, way), board.named(set, region_way)));
   first = first_decision_of(r);
   check(first.cycle >= 0 && !first.parked && first.uncontained && !first.recover &&
         first.lost_way == way, $sformatf(
@@ -906,9 +925,10 @@ task automatic case_lost_key(bit [SET_W-1:0] set);
   check(board.dir.find_region_owner(set, r.addr, 7'd12) >= 0,
         "lost key: the request did not miss beside the invalidation");
 
-  // A stale Put of the clean set writes the corrected way back
+  // A stale Put of the clean set writes the corrected way back and logs it
   send(make_req(OP_PUTS, 92, block_addr(set, 9, 0)));
   settle();
+  check(board.named(set, region_way) >= 1, "lost key: no record named the corrected region entry");
   for (int k = 0; k < 3; k++) begin
     bzd_req_t next = make_req(OP_GETS, 30 + k, block_addr(set, 5 + k, 0));
     flip_key(set, way);
@@ -1017,11 +1037,15 @@ task automatic run_flush_walk();
   int flush_recoveries = 0;
   int left = 0;
   int keys_before;
+  int lost_ways[3];
   build_lost_set(SET_W'(920), block, region_e);
   lose_entry(SET_W'(920), block, 1'b0);
+  lost_ways[0] = inject_way;
   lose_entry(SET_W'(920), region_e, 1'b0);
+  lost_ways[1] = inject_way;
   build_lost_set(SET_W'(921), block, region_e);
   lose_entry(SET_W'(921), block, 1'b1);
+  lost_ways[2] = inject_way;
   lose_entry(SET_W'(921), region_e, 1'b0);
   settle();
   keys_before = board.stat_uncontained;
@@ -1049,6 +1073,11 @@ task automatic run_flush_walk();
         "the flush walk invalidated %0d lost keys, expected 1", board.stat_uncontained - keys_before));
   check(left == 0 && board.lost_ways(920) == '0 && board.lost_ways(921) == '0,
         "the flush walk left entries or lost ways");
+  check(board.named(920, lost_ways[0]) >= 1 && board.named(920, lost_ways[1]) >= 1 &&
+        board.named(921, lost_ways[2]) >= 1, $sformatf(
+        "flush steps named lost bodies %0d and %0d times and the lost key %0d times",
+        board.named(920, lost_ways[0]), board.named(920, lost_ways[1]),
+        board.named(921, lost_ways[2])));
   dump_compare("after the flush walk");
   board.final_counts();
 endtask
