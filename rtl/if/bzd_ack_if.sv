@@ -6,8 +6,9 @@ interface bzd_ack_if;
   logic valid;
   logic ready;
   bzd_ack_t ack;
+  logic early;
   logic accept;
 
-  modport ingress(output valid, output ack, input ready, input accept);
-  modport tracker(input valid, input ack, output ready, output accept);
+  modport ingress(output valid, output ack, output early, input ready, input accept);
+  modport tracker(input valid, input ack, input early, output ready, output accept);
 endinterface

@@ -11,4 +11,5 @@ interface bzd_sent_if;
 
   modport protocol(output valid, output tid, output gen, output core, output mask);
   modport tracker(input valid, input tid, input gen, input core, input mask);
+  modport ingress(input valid, input tid, input gen, input core, input mask);
 endinterface

@@ -14,6 +14,7 @@ module bzd_ingress_rsp
     input logic [FLIT_W-1:0] rsp_in_flit,
 
     bzd_ack_if.ingress ack,
+    bzd_sent_if.ingress sent,
 
     // Writes of response data toward the LLC port
     output logic wr_valid,
@@ -41,7 +42,9 @@ module bzd_ingress_rsp
 );
 
   localparam int unsigned EVENT_DEPTH = 4;
-  localparam int unsigned EVENT_COUNT_W = $clog2(EVENT_DEPTH + 1);
+  localparam int unsigned EVENT_PTR_W = $clog2(EVENT_DEPTH);
+  localparam logic [EVENT_PTR_W-1:0] EVENT_LAST = EVENT_PTR_W'(EVENT_DEPTH - 1);
+  localparam int unsigned BLOCK_INDEX_W = $clog2(GROUP_BLOCKS);
   localparam int unsigned WRITE_DEPTH = 2;
   localparam int unsigned WRITE_COUNT_W = $clog2(WRITE_DEPTH + 1);
   localparam int unsigned OUTSTANDING_W = $clog2(RSP_BUFS + 1);
@@ -68,12 +71,19 @@ module bzd_ingress_rsp
 
   logic event_push_ready;
   event_t event_entry;
+  logic event_push;
   logic event_valid;
   logic event_pop;
   event_t event_head;
+  logic event_head_early;
+  event_t event_slot[EVENT_DEPTH];
+  logic [EVENT_DEPTH-1:0] event_held;
+  logic [EVENT_DEPTH-1:0] event_early;
+  logic [EVENT_DEPTH-1:0] event_report_hit;
+  logic [EVENT_PTR_W-1:0] event_write_ptr;
+  logic [EVENT_PTR_W-1:0] event_read_ptr;
   // Only the queue flags are needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [EVENT_COUNT_W-1:0] event_count;
   logic [WRITE_COUNT_W-1:0] write_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic present;
@@ -134,29 +144,97 @@ module bzd_ingress_rsp
     end
   end
 
-  bzd_fifo #(
-      .WIDTH($bits(event_t)),
-      .DEPTH(EVENT_DEPTH)
-  ) u_event_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid(deliver),
-      .push_ready(event_push_ready),
-      .push_data(event_entry),
-      .pop_valid(event_valid),
-      .pop_ready(event_pop),
-      .pop_data(event_head),
-      .count(event_count)
-  );
+  // Keep events in fixed slots, so that a mark made while the head leaves stays on its entry
+  assign event_push_ready = !event_held[event_write_ptr];
+  assign event_push = deliver && event_push_ready;
+  assign event_valid = event_held[event_read_ptr];
+  assign event_head = event_slot[event_read_ptr];
+  assign event_head_early = event_early[event_read_ptr];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_write_ptr <= '0;
+      event_read_ptr  <= '0;
+    end else begin
+      if (event_push) event_write_ptr <= (event_write_ptr == EVENT_LAST) ? '0 : event_write_ptr + 1'b1;
+      if (event_pop) event_read_ptr <= (event_read_ptr == EVENT_LAST) ? '0 : event_read_ptr + 1'b1;
+    end
+  end
+
+  // Mark answers taken in or before the cycle in which their snoop left on snoop out. The
+  // report comes a cycle after the flit, so it is compared only with the entries held at the
+  // start of its cycle, and an entry written in the report's own cycle (taken a cycle after
+  // the flit, the earliest legal answer) stays clear.
+  for (genvar slot = 0; slot < EVENT_DEPTH; slot++) begin : gen_event_slot
+    // The match reads every field of the entry but data_sent
+    /* verilator lint_off UNUSEDSIGNAL */
+    bzd_ack_t held_ack;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic answers_snoop;
+    logic [GROUP_BLOCKS-1:0] answer_blocks;
+    logic same_snoop;
+    logic blocks_meet;
+
+    assign held_ack = event_slot[slot].ack;
+
+    // Take the blocks that the answer names: the echoed mask of an InvAck, the block of a
+    // WbData, and none for a forward's answers, whose mask is ignored on receipt
+    always_comb begin
+      answers_snoop = 1'b0;
+      answer_blocks = '0;
+      case (held_ack.opcode)
+        OP_INVACK: begin
+          answers_snoop = 1'b1;
+          answer_blocks = held_ack.mask;
+        end
+        OP_WBDATA: begin
+          answers_snoop = 1'b1;
+          answer_blocks = GROUP_BLOCKS'(1) << held_ack.addr[BLOCK_INDEX_W-1:0];
+        end
+        OP_FWDACK, OP_FWDDATA: answers_snoop = 1'b1;
+        default: ;
+      endcase
+    end
+
+    // Region victims snoop one owner block by block, so their blocks must meet as well. Every
+    // other snoop goes once to its core and matches on the core alone.
+    assign same_snoop = (held_ack.tracker == sent.tid) && (held_ack.gen == sent.gen) &&
+        (held_ack.src == sent.core);
+    assign blocks_meet = (sent.mask == '0) || (answer_blocks == '0) ||
+        ((answer_blocks & sent.mask) != '0);
+    assign event_report_hit[slot] = event_held[slot] && sent.valid && answers_snoop &&
+        same_snoop && blocks_meet;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        event_held[slot]  <= 1'b0;
+        event_early[slot] <= 1'b0;
+      end else if (event_push && (event_write_ptr == EVENT_PTR_W'(slot))) begin
+        event_held[slot]  <= 1'b1;
+        event_early[slot] <= 1'b0;
+      end else if (event_pop && (event_read_ptr == EVENT_PTR_W'(slot))) begin
+        event_held[slot]  <= 1'b0;
+        event_early[slot] <= 1'b0;
+      end else if (event_report_hit[slot]) begin
+        event_early[slot] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (event_push && (event_write_ptr == EVENT_PTR_W'(slot))) event_slot[slot] <= event_entry;
+    end
+  end
 
   // Hold acknowledgements while a Write of earlier data has not left the LLC port
   assign present = event_valid && (event_head.data ? write_push_ready : outstanding_q == '0);
   assign ack.valid = present;
   assign ack.ack = event_head.ack;
+  assign ack.early = event_head_early;
   assign handshake = present && ack.ready;
   assign event_pop = handshake;
 
-  // Write accepted data, free refused data at once
+  // Write accepted data, free refused data at once. An early answer is refused like any
+  // other, so it queues no Write and adds nothing to the count that holds acknowledgements.
   assign write_push = handshake && event_head.data && ack.accept;
   assign write_entry = '{addr: event_head.ack.addr, buf_id: event_head.buf_id};
 

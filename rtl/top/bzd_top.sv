@@ -124,6 +124,7 @@ module bzd_top
       .ctl(ctl),
       .req(req_bus),
       .ack(ack_bus),
+      .sent(sent),
       .buf_if(buf_if),
       .err(err),
       .drain(drain),

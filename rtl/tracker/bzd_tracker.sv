@@ -40,6 +40,7 @@ module bzd_tracker
   // Acknowledgement update
   logic                              ack_valid;
   bzd_ack_t                          ack_event;
+  logic                              ack_early;
   logic                              ack_ready;
   logic                              ack_accept;
   logic                              update_valid;
@@ -85,6 +86,7 @@ module bzd_tracker
   assign srch.free_count = free_count;
   assign ack_valid = ack.valid;
   assign ack_event = ack.ack;
+  assign ack_early = ack.early;
   assign ack.ready = ack_ready;
   assign ack.accept = ack_accept;
   assign fol.rsp_valid = rsp_valid;
@@ -142,6 +144,7 @@ module bzd_tracker
       .rst_n             (rst_n),
       .ack_valid         (ack_valid),
       .ack               (ack_event),
+      .ack_early         (ack_early),
       .ack_ready         (ack_ready),
       .ack_accept        (ack_accept),
       .active            (active),

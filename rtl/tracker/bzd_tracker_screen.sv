@@ -10,6 +10,7 @@ module bzd_tracker_screen
     // Response-in events
     input  logic     ack_valid,
     input  bzd_ack_t ack,
+    input  logic     ack_early,
     output logic     ack_ready,
     output logic     ack_accept,
 
@@ -52,6 +53,7 @@ module bzd_tracker_screen
   logic          [     BADDR_W-1:0] entry_addr;
   logic                             entry_region_lock;
   logic          [      RLOG_W-1:0] entry_rlog;
+  bzd_opcode_e                      screen_opcode;
   logic          [      CORE_W-1:0] entry_requester;
   bzd_follow_e                      entry_follow;
   logic          [   NUM_CORES-1:0] entry_cores;
@@ -168,6 +170,11 @@ module bzd_tracker_screen
   assign take_region_wbdata = is_region_victim && is_owner && addr_group && wb_block_open;
   assign take_compack = compack_due[ack.tracker] && is_owner && addr_block;
 
+  // Decode an early answer as a message that no tracker awaits. The bit comes from a flip-flop
+  // of the event queue and joins the opcode ahead of the tracker mux, so the screen path gains
+  // no gate.
+  assign screen_opcode = ack_early ? OP_NONE : bzd_opcode_e'(ack.opcode);
+
   always_comb begin
     update_core_clear  = 1'b0;
     update_block_clear = 1'b0;
@@ -175,7 +182,7 @@ module bzd_tracker_screen
     update_compack     = 1'b0;
     update_fwdack      = 1'b0;
     ack_accept         = 1'b0;
-    case (ack.opcode)
+    case (screen_opcode)
       OP_INVACK: begin
         ack_accept         = take_invack || take_region_invack;
         update_core_clear  = take_invack;
