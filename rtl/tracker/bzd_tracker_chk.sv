@@ -398,8 +398,7 @@ module bzd_tracker_chk
         case (entry.kind)
           TRK_REQ:
           result = (entry.follow != FOLLOW_FWD) && snooped_core && same_block && (a.mask == '0);
-          TRK_EVICT_BLOCK:
-          result = snooped_core && same_block && ((a.mask == '0) || (a.mask == own_block));
+          TRK_EVICT_BLOCK: result = snooped_core && same_block && (a.mask == blocks_sent);
           TRK_RECOVER:
           result = snooped_core && same_block &&
               (a.mask == (entry.region_lock ? lock_blocks : own_block));

@@ -53,6 +53,7 @@ module bzd_tracker_screen
   logic          [     BADDR_W-1:0] entry_addr;
   logic                             entry_region_lock;
   logic          [      RLOG_W-1:0] entry_rlog;
+  logic                             entry_backinv;
   bzd_opcode_e                      screen_opcode;
   logic          [      CORE_W-1:0] entry_requester;
   bzd_follow_e                      entry_follow;
@@ -86,6 +87,7 @@ module bzd_tracker_screen
   logic          [   NUM_CORES-1:0] sent_cores         [NUM_TRACKERS];
   logic          [   NUM_CORES-1:0] open_cores         [NUM_TRACKERS];
   logic          [   NUM_CORES-1:0] sent_core_bit;
+  logic          [NUM_TRACKERS-1:0] backinv_sent;
 
   // Hold ready low until the first cycle after reset
   always_ff @(posedge clk) begin
@@ -122,6 +124,9 @@ module bzd_tracker_screen
     // only once the snoop that this use of the tracker sent to it has left.
     assign open_blocks[t] = trk[t].pending_blocks & sent_blocks[t];
     assign open_cores[t] = trk[t].pending_cores & sent_cores[t];
+
+    // A block victim in EM sends a BackInv with the block's bit, one in S sends Invs
+    assign backinv_sent[t] = (sent_blocks[t] != '0);
   end
 
   // Read the addressed tracker
@@ -129,6 +134,7 @@ module bzd_tracker_screen
   assign entry_addr = trk[ack.tracker].addr;
   assign entry_region_lock = trk[ack.tracker].region_lock;
   assign entry_rlog = trk[ack.tracker].rlog;
+  assign entry_backinv = backinv_sent[ack.tracker];
   assign entry_requester = trk[ack.tracker].requester;
   assign entry_follow = bzd_follow_e'(trk[ack.tracker].follow);
   assign entry_cores = open_cores[ack.tracker];
@@ -151,7 +157,7 @@ module bzd_tracker_screen
 
   always_comb begin
     case (entry_kind)
-      TRK_EVICT_BLOCK: mask_as_sent = (ack.mask == '0) || (ack.mask == own_bit);
+      TRK_EVICT_BLOCK: mask_as_sent = (ack.mask == (entry_backinv ? own_bit : '0));
       TRK_RECOVER: mask_as_sent = (ack.mask == (entry_region_lock ? region_mask : own_bit));
       default: mask_as_sent = (ack.mask == '0);
     endcase
