@@ -2,7 +2,9 @@
 
 module bzd_ingress_chk
   import bzd_pkg::*;
-(
+#(
+    parameter int unsigned EVENT_DEPTH = 4
+) (
     input logic clk,
     input logic rst_n,
     input logic init_busy,
@@ -24,6 +26,21 @@ module bzd_ingress_chk
     input logic wr_ready,
     input bzd_llc_cmd_t wr_cmd,
     input logic sent_valid,
+    input logic ack_early,
+
+    // Response event queue and the snoop reports
+    input logic event_deliver,
+    input logic event_push_ready,
+    input bzd_ack_t event_push_ack,
+    input logic [EVENT_DEPTH-1:0] event_held,
+    input logic [EVENT_DEPTH-1:0] event_early,
+    input logic [EVENT_DEPTH-1:0] event_report_hit,
+    input logic [$clog2(EVENT_DEPTH)-1:0] event_read_ptr,
+    input logic report_valid,
+    input logic [TRK_W-1:0] report_tracker,
+    input logic [GEN_W-1:0] report_gen,
+    input logic [CORE_W-1:0] report_core,
+    input logic [GROUP_BLOCKS-1:0] report_mask,
 
     // Buffer pool
     input logic [REQ_BUFS+RSP_BUFS-1:0] busy,
@@ -43,6 +60,13 @@ module bzd_ingress_chk
 
   localparam int unsigned NUM_BUFS = REQ_BUFS + RSP_BUFS;
   localparam int unsigned OUTSTANDING_W = $clog2(RSP_BUFS + 1);
+  localparam int unsigned SHADOW_COUNT_W = $clog2(EVENT_DEPTH + 1);
+
+  typedef struct packed {
+    logic [31:0] taken;
+    bzd_ack_t ack;
+    logic early;
+  } shadow_t;
 
   bzd_req_t req_data_q;
   bzd_ack_t ack_data_q;
@@ -61,6 +85,12 @@ module bzd_ingress_chk
   logic ack_is_data;
   logic write_taken;
   logic [OUTSTANDING_W-1:0] outstanding_q;
+  logic [31:0] now;
+  logic ack_taken;
+  shadow_t shadow[EVENT_DEPTH];
+  logic [SHADOW_COUNT_W-1:0] shadow_count;
+  shadow_t shadow_next[EVENT_DEPTH+1];
+  int shadow_next_count;
 
   function automatic logic in_req_pool(input logic [BUF_W-1:0] id);
     return id < BUF_W'(REQ_BUFS);
@@ -178,6 +208,87 @@ module bzd_ingress_chk
   a_sent_expected :
   assert property (@(posedge clk) disable iff (!rst_n) sent_valid |-> outstanding_q != '0);
 
+  // Judge early answers by cycle stamps. Each queued message keeps the cycle in which its last
+  // flit was taken, and a report names the snoop flit of the cycle before. A message is early
+  // when a report of its snoop names a flit of its own cycle or later, and the report arrives
+  // before the message is screened.
+  // verilator lint_off UNUSEDSIGNAL
+  // The match reads every field but data_sent.
+  function automatic logic names_snoop(input bzd_ack_t a, input logic [TRK_W-1:0] tracker,
+                                       input logic [GEN_W-1:0] gen, input logic [CORE_W-1:0] core,
+                                       input logic [GROUP_BLOCKS-1:0] mask);
+    logic [GROUP_BLOCKS-1:0] blocks;
+    logic answer;
+    answer = 1'b1;
+    blocks = '0;
+    case (a.opcode)
+      OP_INVACK: blocks = a.mask;
+      OP_WBDATA: blocks[a.addr[3:0]] = 1'b1;
+      OP_FWDACK, OP_FWDDATA: ;
+      default: answer = 1'b0;
+    endcase
+    return answer && a.tracker == tracker && a.gen == gen && a.src == core &&
+        (mask == '0 || blocks == '0 || (blocks & mask) != '0);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign ack_taken = ack_valid && ack_ready;
+
+  always_comb begin
+    for (int k = 0; k <= EVENT_DEPTH; k++) shadow_next[k] = '0;
+    shadow_next_count = 0;
+    for (int k = 0; k < EVENT_DEPTH; k++) begin
+      if (k < int'(shadow_count) && !(k == 0 && ack_taken)) begin
+        shadow_next[shadow_next_count] = shadow[k];
+        shadow_next_count++;
+      end
+    end
+    if (event_deliver && event_push_ready) begin
+      shadow_next[shadow_next_count] = '{taken: now, ack: event_push_ack, early: 1'b0};
+      shadow_next_count++;
+    end
+    for (int k = 0; k <= EVENT_DEPTH; k++) begin
+      if (k < shadow_next_count && report_valid && shadow_next[k].taken + 1 <= now &&
+          names_snoop(shadow_next[k].ack, report_tracker, report_gen, report_core, report_mask))
+        shadow_next[k].early = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now <= '0;
+      shadow_count <= '0;
+      for (int k = 0; k < EVENT_DEPTH; k++) shadow[k] <= '0;
+    end else begin
+      now <= now + 1;
+      shadow_count <= SHADOW_COUNT_W'(shadow_next_count);
+      for (int k = 0; k < EVENT_DEPTH; k++) shadow[k] <= shadow_next[k];
+    end
+  end
+
+  a_event_room :
+  assert property (@(posedge clk) disable iff (!rst_n) event_deliver |-> event_push_ready);
+  a_event_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_valid |-> shadow_count != '0 && ack_data == shadow[0].ack);
+  a_early_by_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_valid |-> ack_early == shadow[0].early);
+  a_early_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (event_early & ~event_held) == '0);
+  a_held_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $countones(event_held) == int'(shadow_count));
+
+  // Cover early answers, and a mark behind a head that leaves in the same cycle
+  c_early_screened :
+  cover property (@(posedge clk) disable iff (!rst_n) ack_taken && ack_early);
+  c_early_mark_behind_head :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ack_taken && (event_report_hit & ~(EVENT_DEPTH'(1) << event_read_ptr)) != '0);
+  c_early_data :
+  cover property (@(posedge clk) disable iff (!rst_n) ack_taken && ack_early && ack_is_data);
+
   // Cover framing corner cases
   c_putm_request :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -212,6 +323,19 @@ bind bzd_ingress bzd_ingress_chk u_bzd_ingress_chk (
     .wr_ready(buf_if.wr_ready),
     .wr_cmd(buf_if.wr_cmd),
     .sent_valid(buf_if.sent_valid),
+    .ack_early(ack.early),
+    .event_deliver(u_rsp.deliver),
+    .event_push_ready(u_rsp.event_push_ready),
+    .event_push_ack(u_rsp.event_entry.ack),
+    .event_held(u_rsp.event_held),
+    .event_early(u_rsp.event_early),
+    .event_report_hit(u_rsp.event_report_hit),
+    .event_read_ptr(u_rsp.event_read_ptr),
+    .report_valid(sent.valid),
+    .report_tracker(sent.tid),
+    .report_gen(sent.gen),
+    .report_core(sent.core),
+    .report_mask(sent.mask),
     .busy(u_bufs.busy_q),
     .req_alloc(req_buf_alloc),
     .req_alloc_id(req_buf_free_id),

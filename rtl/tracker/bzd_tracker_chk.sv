@@ -30,6 +30,7 @@ module bzd_tracker_chk
     input logic             ack_ready,
     input logic             ack_accept,
     input bzd_ack_t         ack,
+    input logic             ack_early,
     input logic             update_valid,
     input logic [TRK_W-1:0] update_tid,
     input logic             update_count,
@@ -425,14 +426,15 @@ module bzd_tracker_chk
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Accept a message exactly when its tracker is live and awaits it
+  // Accept a message exactly when its tracker is live and awaits it, and it was not taken
+  // ahead of its snoop
   assign ack_live = active[ack.tracker] && (gen[ack.tracker] == ack.gen);
   assign ack_awaited = awaited(ack, trk[ack.tracker], compack_due[ack.tracker],
                                reported[ack.tracker], reported_cores[ack.tracker]);
 
   a_ack_table :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ack_valid && ack_ready |-> ack_accept == (ack_live && ack_awaited));
+      ack_valid && ack_ready |-> ack_accept == (ack_live && !ack_early && ack_awaited));
 
   // Leave a retry wait within a cycle of its condition being met
   always_comb begin
@@ -539,6 +541,7 @@ bind bzd_tracker bzd_tracker_chk u_bzd_tracker_chk (
     .ack_ready     (ack_ready),
     .ack_accept    (ack_accept),
     .ack           (ack_event),
+    .ack_early     (ack_early),
     .update_valid  (update_valid),
     .update_tid    (update_tid),
     .update_count  (update_count),
