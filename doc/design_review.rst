@@ -603,3 +603,108 @@ response in. A request that waits on one recovery completes well within the
 storm bound of 4,000 cycles, and about ten overlapping recoveries would use
 it up, which the specification does not bound. These estimates were not
 measured.
+
+Answers judged at arrival
+-------------------------
+
+A code review found that an InvAck, FwdAck, FwdData or WbData taken on
+response in before its snoop left was accepted when the snoop left while the
+answer waited in the response-in event queue behind the Write of earlier data.
+The grant could then reach the requester while the real sharer still held the
+block. The change that closes it marks such answers in the queue (interface
+specification, "Snoops and acknowledgements", and the tracker notes, "Snoop
+reports"). It was reviewed from the documents alone before it was built. The
+findings and what was built for each are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - Tracker 5 sends its Inv to core 9 in cycle 10, and core 9 answers at
+       once, so its InvAck is taken in cycle 11. Comparing the report, which
+       arrives in cycle 11, with the entry written in that cycle would mark the
+       earliest legal answer. Core 9 never answers again and the block stays
+       locked.
+     - critical
+     - The registered report is compared only with the entries held at the
+       start of its cycle, and every entry is written with its mark clear. In
+       the RTL the framer delivers a message in the cycle that takes its last
+       flit, the entry is written at the end of that cycle, and snoop out
+       registers its report one cycle after the flit, so exactly the answers
+       taken in or before the snoop's cycle are marked.
+     - Ingress checker (mark against the cycles of take and report, in every
+       top-level test), ``tracker_unit`` (answers marked after their report
+       rejected, real answers accepted), ``top_early_invack``
+   * - A2
+     - Ingress does not know the tracker kind. Matching on the core alone marks
+       a region victim's legal InvAck(2) when BackInv(3) leaves while it waits,
+       and the region never unlocks. Matching on overlapping masks alone misses
+       a hostile zero-mask InvAck to a block victim in EM.
+     - critical
+     - An entry is marked when tracker, generation and core match and the
+       report's mask is zero, the answer names no block, or the two overlap.
+       An InvAck names its echoed mask, a WbData the block of its address, and
+       a FwdAck or FwdData no block whatever its mask field holds.
+     - Ingress checker, ``tracker_unit`` (marked answers of a request, a
+       forward, block victims in EM and S and a region victim, and marked
+       copies of legal answers of every kind in the hostile random phase)
+   * - A3
+     - A block victim that had sent a BackInv accepted an InvAck with a zero
+       mask, against the echo rule, so a hostile InvAck could release a block
+       that the owner held dirty after its BackInv left.
+     - major
+     - The screen takes a zero mask from a block victim only when no BackInv
+       was reported for it, and the block's bit only when one was. The
+       specification now states the mask that each snoop's InvAck echoes.
+     - ``tracker_unit`` (EM victim InvAck with a zero mask, S victim InvAck
+       with the block's bit), tracker checker screening row
+   * - A4
+     - The head pops in the cycle in which a report matches the entry behind
+       it. In a shifting queue the mark would land on the slot that the entry
+       just left.
+     - major
+     - The event queue keeps fixed slots with read and write pointers, so the
+       mark is written to the slot that its entry holds until it leaves. The
+       mark is cleared at push and pop and reset with the queue.
+     - Ingress checker (order, slot count, no mark on a free slot, and a cover
+       point for a mark behind a leaving head)
+   * - A5
+     - A CompAck from a core that a stale report names would be marked, and
+       its tracker would never retire.
+     - minor
+     - Only InvAck, FwdAck, FwdData and WbData are compared. A CompAck is never
+       marked.
+     - Ingress checker
+   * - A6
+     - The reject term after the tracker multiplexer would cost one gate on
+       the path from the event queue through screening to the free count,
+       which had +13.4 ps by the layout estimate.
+     - major
+     - The mark is a flip-flop of the head entry and turns its opcode into one
+       that no tracker awaits before the opcode selects the screening result,
+       so the path gains no gate after the multiplexer.
+     - ``make synth`` (slack of that path)
+   * - A7
+     - A rejected early WbData or FwdData must not queue a Write, and an
+       acknowledgement behind it must not wait for a Write that never comes.
+     - minor
+     - A marked data message is refused like any other, its buffer is freed
+       and no Write is queued. The hold counts only Writes of accepted data,
+       as before.
+     - Ingress checker (acknowledgements wait only for Writes of accepted
+       data), ``tracker_unit``
+   * - A8
+     - The planned top-level test held the queue by means that do not hold it
+       and checked rejection only, so the faults above would pass it.
+     - major
+     - The unit testbench and the checkers above cover the rule. A top-level
+       case in ``top_errors`` that holds answers behind a stalled Write across
+       the cycle their snoop leaves, and a planted fault that shifts the
+       compare by one cycle, are not built yet.
+     - Not yet covered at the top level

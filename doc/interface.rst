@@ -317,6 +317,15 @@ the tracker still awaits the answer. Without this check a core could answer an
 Inv that it has not yet received, and the grant could reach the requester while
 that core still holds the block.
 
+The cycle in which response in takes the last flit decides, however long the
+message then waits in the slice before it is screened. A message taken in the
+cycle of its snoop's flit or earlier is rejected (type 6) even when it is
+screened after the snoop has left, for example while it waits behind the Write
+of earlier data (see "Ordering rules"). A message taken in the cycle after the
+snoop's flit is accepted whatever it waits behind. The check compares tracker,
+generation and core, and for a BackInv of a region victim also the block that
+the answer names. A CompAck answers no snoop and is never judged this way.
+
 A request tracker awaits one acknowledgement per snoop it sent and the
 requester's CompAck. The CompAck may arrive before, between or after the
 acknowledgements. When the last acknowledgement arrives, the tracker sends its
@@ -466,8 +475,11 @@ which that tracker's snoop has left, the recorded owner for a region victim
 with the block's bit still pending and its BackInv sent (see "Snoops and
 acknowledgements"), or the requester for a CompAck not yet received. WbData is
 accepted only by an eviction or recovery tracker, never by a request tracker.
-InvAck is accepted only for an Inv or BackInv and must echo its mask, and FwdAck
-and FwdData only for a forward. Anything else is rejected. An Upgrade from the
+InvAck is accepted only for an Inv or BackInv and must echo the mask of the
+snoop that its core received: zero for an Inv, the block's bit for the BackInv
+of a block victim in EM, the one block of a region victim's BackInv, and the
+recovered block or region for a recovery. FwdAck and FwdData are accepted only
+for a forward. Anything else is rejected. An Upgrade from the
 recorded owner is an Upgrade from a non-sharer (type 8).
 
 A message with a source id above 127 is dropped on either input. A malformed

@@ -35,8 +35,9 @@ Unit          Ports
 ============= ======================================================================
 bzd_ingress   home_id, req_in_valid/ready/head/tail/flit, rsp_in_valid/ready/head/
               tail/flit, ctl (bzd_ctl_if.user), req (bzd_req_if.ingress),
-              ack (bzd_ack_if.ingress), buf_if (bzd_buf_if.ingress),
-              err (bzd_msg_if.source), ev (bzd_event_if.source)
+              ack (bzd_ack_if.ingress), sent (bzd_sent_if.ingress),
+              buf_if (bzd_buf_if.ingress), err (bzd_msg_if.source),
+              ev (bzd_event_if.source)
 bzd_dirarray  ctl (bzd_ctl_if.array), arr (bzd_array_if.array),
               ev (bzd_event_if.source)
 bzd_lookup    home_id, ctl (bzd_ctl_if.user), req (bzd_req_if.lookup),
@@ -174,7 +175,9 @@ already. A follow-up ReadSend for a block is sent after the acknowledgements of
 snoops to cores that received their data through an earlier ReadSend, which
 left the decision queue after every earlier Write of that block. WbData and
 FwdData Writes are sent before the acknowledgement that follows them is passed
-to the tracker, so a tracker never retires with its Write still queued.
+to the tracker, so a tracker never retires with its Write still queued. Only
+data that the tracker accepted queues a Write, and only those Writes hold the
+acknowledgements behind them.
 
 Decision trace
 --------------

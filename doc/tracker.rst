@@ -122,17 +122,18 @@ Acknowledgement screening
 
 ``ack.ready`` is high from the first cycle after reset. ``ack.accept`` is
 decided in the cycle of ``ack.valid`` from the tracker that ``ack.tracker``
-names. Every message needs that tracker to be active with a generation equal
-to ``ack.gen``. The table gives the further conditions. "Pending core" means
-that the source's bit is set in ``pending_cores``, and "sent core" that it is
-set in ``sent_cores``.
+names. Every message needs ``ack.early`` low and that tracker to be active
+with a generation equal to ``ack.gen``. The table gives the further
+conditions. "Pending core" means that the source's bit is set in
+``pending_cores``, and "sent core" that it is set in ``sent_cores``.
 
 =========== ===================== ===================================================================
 Message     Tracker               Accepted when
 =========== ===================== ===================================================================
 InvAck      request, no forward   pending and sent core, address equal, mask zero
-InvAck      block victim          pending and sent core, address equal, mask zero or the block's
-                                  own bit
+InvAck      block victim          pending and sent core, address equal, mask equal to the
+                                  tracker's ``sent_blocks`` (zero after Invs, the block's own bit
+                                  after a BackInv)
 InvAck      recovery              pending and sent core, address equal, mask equal to the region's
                                   blocks (region lock) or the block's own bit
 InvAck      region victim         source is the owner, address equal to the region's first block,
@@ -176,12 +177,35 @@ cycle after the flit, which is the earliest a core can answer, reaches the
 screen in the cycle after the report and is therefore judged against it.
 
 The screen knows the cycle in which it screens a message, not the cycle in
-which response in took it. A message that waits in the response-in event
-queue, behind a data message whose Write has not yet left the LLC port, is
-judged against every report that arrived while it waited. An answer taken
-before its snoop left is therefore still accepted when that snoop leaves while
-the answer waits. This holds for every tracker kind. Closing it needs the
-ingress to pass the order of takes and reports to the screen.
+which response in took it. A message can wait in the response-in event queue
+behind a data message whose Write has not yet left the LLC port, and the
+sent bitmaps can gain its snoop's report while it waits. Response in therefore
+marks such a message as early, and the screen rejects it (type 6) whatever
+the bitmaps show, so the tracker still awaits the real answer.
+
+The same ``sent`` report goes to response in. In the cycle of the report it is
+compared with every entry held in the event queue at the start of that cycle,
+which are the messages whose last flit was taken in the cycle of the snoop's
+flit or earlier. An entry written in the report's own cycle is written with
+``early`` low, because its flit came a cycle after the snoop's and is the
+earliest legal answer. An entry is marked when it is an InvAck, FwdAck, FwdData
+or WbData with the report's tracker, generation and core, and one of the
+following holds:
+
+* the report's mask is zero (an Inv or a forward),
+* the answer names no block, or
+* the answer's blocks overlap the report's mask.
+
+An InvAck names the blocks of its echoed mask and a WbData the block of its
+address. A FwdAck or FwdData names none, since its mask is ignored on receipt.
+A region victim, which snoops its owner block by block, is thus matched block
+by block, and every other tracker, which snoops a core at most once, by core. A
+CompAck is never marked. The mark stays with its entry until the entry leaves,
+the queue keeps its entries in fixed slots so that a mark made in the cycle
+the head leaves lands on the right entry, and reset clears every mark with the
+queue. A marked data message is refused like any other, so its buffer is freed
+and it queues no Write. The hold of acknowledgements behind Writes counts only
+the Writes of accepted data.
 
 A region victim reads ``sent_blocks``, since its BackInvs go one block at a
 time to one owner. Every other tracker reads ``sent_cores``, since it sends at
@@ -190,9 +214,10 @@ a recovery, one Inv per other sharer or one forward to the owner for a request.
 A forward carries a zero mask, so its report sets no block.
 
 The screen ANDs each tracker's pending bitmaps with its sent bitmaps before the
-tracker multiplexer, so the path from the response-in event queue through
-screening to the free count gains no gate. The sent bitmaps add 64 times 144
-flip-flops to the unit.
+tracker multiplexer, and decodes a message with ``ack.early`` set as one that
+no tracker awaits before it selects the result of the opcode, so the path from
+the response-in event queue through screening to the free count gains no
+gate. The sent bitmaps add 64 times 144 flip-flops to the unit.
 
 Follow-ups
 ----------
@@ -296,8 +321,8 @@ Checkers
   after a BackInv report for that block of its own use. Every other tracker
   clears a pending core, and accepts WbData or FwdData from a core, only after a
   report of its own use for that core.
-* Every message on ``ack`` is accepted exactly when the screening table awaits
-  it from a live tracker.
+* Every message on ``ack`` is accepted exactly when ``ack.early`` is low and the
+  screening table awaits it from a live tracker.
 * A follow-up is sent at most once per use of a tracker, only at count zero and
   when owed, and a tracker retires only after its owed follow-up has left.
 * Follow-up messages hold until ``ready`` and name an active tracker and its

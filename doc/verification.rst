@@ -134,6 +134,12 @@ recovery hold                     no BackInv while an older request, region
                                   hold behind a younger victim
 early answers of a request        an InvAck, FwdAck or FwdData before its snoop
                                   report is rejected, the real one accepted
+answers marked early              rejected, counted and logged for a request, a
+                                  forward, block victims in EM and S and a region
+                                  victim although the tracker awaits them, the
+                                  real answer accepted after, and a block
+                                  victim's InvAck that does not echo the mask of
+                                  its snoop rejected
 park behind a retiring tracker    issued within a few cycles, never lost, for
                                   parks 0 to 4 cycles after the CompAck
 wake by tracker, set and free     no early wake, ``rq_hold_new`` while the oldest
