@@ -223,7 +223,7 @@ module bzd_ingress_chk
     blocks = '0;
     case (a.opcode)
       OP_INVACK: blocks = a.mask;
-      OP_WBDATA: blocks[a.addr[3:0]] = 1'b1;
+      OP_WBDATA: blocks[a.addr[$clog2(GROUP_BLOCKS)-1:0]] = 1'b1;
       OP_FWDACK, OP_FWDDATA: ;
       default: answer = 1'b0;
     endcase

@@ -156,8 +156,12 @@ module bzd_ingress_rsp
       event_write_ptr <= '0;
       event_read_ptr  <= '0;
     end else begin
-      if (event_push) event_write_ptr <= (event_write_ptr == EVENT_LAST) ? '0 : event_write_ptr + 1'b1;
-      if (event_pop) event_read_ptr <= (event_read_ptr == EVENT_LAST) ? '0 : event_read_ptr + 1'b1;
+      if (event_push) begin
+        event_write_ptr <= (event_write_ptr == EVENT_LAST) ? '0 : event_write_ptr + 1'b1;
+      end
+      if (event_pop) begin
+        event_read_ptr <= (event_read_ptr == EVENT_LAST) ? '0 : event_read_ptr + 1'b1;
+      end
     end
   end
 
