@@ -97,6 +97,7 @@ package bzd_tracker_ref_pkg;
     bit ack_valid;
     bit ack_ready;
     bzd_ack_t ack;
+    bit ack_early;
     bit ack_accept;
     bit sent_valid;
     bit [TRK_W-1:0] sent_tid;
@@ -169,6 +170,8 @@ package bzd_tracker_ref_pkg;
     int stat_early_rejected;
     int stat_early_core_rejected;
     int stat_early_request_rejected;
+    int stat_marked_rejected;
+    int stat_marked_awaited;
     int stat_recoveries;
     int stat_recoveries_held;
     int stat_recover_backinvs;
@@ -317,9 +320,11 @@ package bzd_tracker_ref_pkg;
             TRK_REQ:
             return t.data.follow != FOLLOW_FWD && t.pending_cores[a.src] && t.sent_cores[a.src] &&
                 address_ok && a.mask == '0;
+            // An S victim's Invs carry no mask and an EM victim's BackInv carries the
+            // block's bit, and the InvAck echoes what its core received
             TRK_EVICT_BLOCK:
             return t.pending_cores[a.src] && t.sent_cores[a.src] && address_ok &&
-                (a.mask == '0 || a.mask == own_bit);
+                a.mask == t.sent_blocks;
             TRK_EVICT_REGION:
             return a.src == t.data.requester && address_ok && $countones(
                 a.mask
@@ -635,15 +640,23 @@ package bzd_tracker_ref_pkg;
       if (expect_search.exists(c - 8)) expect_search.delete(c - 8);
 
       // Screen the acknowledgement of this cycle
+      // An answer that response in took no later than its snoop's flit is never awaited
       if (s.ack_valid && s.ack_ready) begin
-        bit pass = screen(s.ack);
+        bit awaited = screen(s.ack);
+        bit pass = awaited && !s.ack_early;
         last_screen = pass;
+        if (s.ack_early) begin
+          stat_marked_rejected++;
+          if (awaited) stat_marked_awaited++;
+        end
         if (verbose)
           $display(
-              "cycle %0d: ack %s accept %0d, model %0d", c, ack_text(s.ack), s.ack_accept, pass
+              "cycle %0d: ack %s early %0d accept %0d, model %0d", c, ack_text(s.ack), s.ack_early,
+              s.ack_accept, pass
           );
         check(s.ack_accept == pass, c, $sformatf(
-              "accept %0d, expected %0d for %s", s.ack_accept, pass, ack_text(s.ack)));
+              "accept %0d, expected %0d for %s early %0d", s.ack_accept, pass, ack_text(s.ack),
+              s.ack_early));
         if (pass) begin
           stat_accepted++;
           apply_ack(c, s.ack);

@@ -12,6 +12,7 @@ module tb_bzd_tracker;
     int due;
     int serial;
     bzd_ack_t ack;
+    bit early;
     bit legit;
     int use_serial;
     int report_serial;
@@ -149,6 +150,7 @@ module tb_bzd_tracker;
   int ack_delay_min = 3;
   int ack_delay_max = 40;
   int hostile_percent = 0;
+  int marked_percent = 0;
   int need_way_percent = 30;
   int recover_permille = 4;
   int hot_set_percent = 0;
@@ -282,6 +284,7 @@ module tb_bzd_tracker;
       s.ack_valid = ack.valid;
       s.ack_ready = ack.ready;
       s.ack = ack.ack;
+      s.ack_early = ack.early;
       s.ack_accept = ack.accept;
       s.sent_valid = sent.valid;
       s.sent_tid = sent.tid;
@@ -402,12 +405,13 @@ module tb_bzd_tracker;
 
   // Queue an acknowledgement, kept in due order
   function automatic int push_ack(int due, bzd_ack_t a, bit legit, int use_serial,
-                                  int report = -1);
+                                  int report = -1, bit early = 0);
     ack_item_t item;
     int position;
     item.due = due;
     item.serial = ack_serial++;
     item.ack = a;
+    item.early = early;
     item.legit = legit;
     item.use_serial = use_serial;
     item.report_serial = report;
@@ -514,11 +518,13 @@ module tb_bzd_tracker;
   initial begin
     ack.valid = 1'b0;
     ack.ack   = '0;
+    ack.early = 1'b0;
     forever begin
       @(negedge clk);
       if (!rst_n) begin
         ack_busy  = 0;
         ack.valid = 1'b0;
+        ack.early = 1'b0;
         continue;
       end
       if (ack_busy && have_previous && previous.ack_valid && previous.ack_ready) ack_busy = 0;
@@ -528,12 +534,22 @@ module tb_bzd_tracker;
         foreach (ack_queue[i]) if (pick < 0 && ack_free(ack_queue[i])) pick = i;
         if (pick >= 0) begin
           ack_current = ack_queue[pick];
-          ack_queue.delete(pick);
           ack_busy = 1;
+
+          // Offer first a copy that response in marked as taken ahead of its snoop
+          if (random_running && ack_current.legit && ack_current.ack.opcode != OP_COMPACK &&
+              $urandom_range(99) < marked_percent) begin
+            ack_current.serial = ack_serial++;
+            ack_current.legit = 0;
+            ack_current.early = 1;
+          end else begin
+            ack_queue.delete(pick);
+          end
         end
       end
       ack.valid = ack_busy;
       ack.ack   = ack_busy ? ack_current.ack : bzd_ack_t'({$urandom(), $urandom(), $urandom()});
+      ack.early = ack_busy ? ack_current.early : 1'($urandom());
     end
   end
 
@@ -679,8 +695,8 @@ module tb_bzd_tracker;
   endtask
 
   // Send one acknowledgement now and return whether it was accepted
-  task automatic send(input bzd_ack_t a, output bit accepted);
-    int serial = push_ack(cycle, a, 0, -1);
+  task automatic send(input bzd_ack_t a, output bit accepted, input bit early = 0);
+    int serial = push_ack(cycle, a, 0, -1, -1, early);
     int waited = 0;
     while (!ack_done.exists(
         serial
@@ -717,6 +733,13 @@ module tb_bzd_tracker;
         msg  = follow_rsp_log[$];
       end
     end
+  endtask
+
+  // Send an answer that response in marked as taken ahead of its snoop
+  task automatic expect_marked(bzd_ack_t a, string what);
+    bit accepted;
+    send(a, accepted, 1);
+    directed_check(!accepted, $sformatf("%s: accepted though marked early", what));
   endtask
 
   task automatic expect_no_follow(int cycles, string what);

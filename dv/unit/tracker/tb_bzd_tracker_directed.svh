@@ -605,6 +605,119 @@ task automatic case_request_early_ack();
   settle();
 endtask
 
+// An answer that response in marked as taken no later than its snoop's flit is rejected even
+// when the tracker awaits it, and the tracker still takes the real answer. A block victim's
+// InvAck must echo the mask of the snoop that its core received.
+task automatic case_marked_answers();
+  int tid;
+  bit [GEN_W-1:0] gen;
+  bit seen;
+  bzd_llc_cmd_t cmd;
+  bzd_msg_t msg;
+  bzd_trk_alloc_t d;
+  bit [BADDR_W-1:0] addr = block_addr(0, 2, 7, 3);
+  bit [BADDR_W-1:0] base = block_addr(0, 3, 0, 3);
+  bit [3:0] first = base[3:0];
+  bit [GROUP_BLOCKS-1:0] own = GROUP_BLOCKS'(1) << addr[3:0];
+  bit [GROUP_BLOCKS-1:0] presence;
+  int rejected_before = model.stat_rejected;
+  int awaited_before = model.stat_marked_awaited;
+  $display("case: answers marked as taken ahead of their snoops");
+
+  // Mark InvAcks of a GetM on S after their Invs have left
+  s5_alloc(req_alloc(addr, test_set(0), 7, 11, 90, FOLLOW_READSEND, GRANT_M,
+                     core_bit(2) | core_bit(5)), tid, gen);
+  report_snoops(tid, gen, core_bit(2) | core_bit(5), '0);
+  expect_marked(make_ack(OP_INVACK, 2, tid, gen, addr, '0, 0), "marked InvAck to a request");
+  expect_ack(make_ack(OP_INVACK, 2, tid, gen, addr, '0, 0), 1, "InvAck after its marked copy");
+  expect_marked(make_ack(OP_INVACK, 5, tid, gen, addr, '0, 0), "marked last InvAck");
+  expect_no_follow(6, "last InvAck marked");
+  expect_ack(make_ack(OP_INVACK, 5, tid, gen, addr, '0, 0), 1, "last InvAck after its marked copy");
+  wait_follow(1, 40, seen, cmd, msg);
+  directed_check(seen && cmd.op == LLC_READSEND && cmd.core == 11 && cmd.txn == 90,
+                 "ReadSend M after the unmarked InvAcks");
+  expect_ack(make_ack(OP_COMPACK, 11, tid, gen, addr, '0, 0), 1, "CompAck of the GetM");
+  wait_free(NUM_TRACKERS, 10, "GetM retire");
+
+  // Mark the FwdData and FwdAck of a forward
+  s5_alloc(req_alloc(addr, test_set(0), 7, 12, 91, FOLLOW_FWD, GRANT_M, core_bit(9)), tid, gen);
+  report_snoops(tid, gen, core_bit(9), '0);
+  expect_marked(make_ack(OP_FWDDATA, 9, tid, gen, addr, '0, 0), "marked FwdData");
+  expect_marked(make_ack(OP_FWDACK, 9, tid, gen, addr, '0, 1), "marked FwdAck");
+  expect_ack(make_ack(OP_COMPACK, 12, tid, gen, addr, '0, 0), 1, "CompAck ahead of the FwdAck");
+  repeat (6) @(negedge clk);
+  directed_check(srch.free_count == NUM_TRACKERS - 1, "forward retired on a marked FwdAck");
+  expect_ack(make_ack(OP_FWDDATA, 9, tid, gen, addr, '0, 0), 1, "FwdData after its marked copy");
+  expect_ack(make_ack(OP_FWDACK, 9, tid, gen, addr, '0, 1), 1, "FwdAck after its marked copy");
+  expect_no_follow(6, "FwdAck with data sent");
+  wait_free(NUM_TRACKERS, 10, "forward retire");
+
+  // Mark an EM victim's answers, and refuse an InvAck that drops the BackInv's mask
+  d = blank_alloc();
+  d.kind = TRK_EVICT_BLOCK;
+  d.addr = addr;
+  d.set = test_set(0);
+  d.way_mask = NUM_WAYS'(1) << 7;
+  d.requester = 7'd30;
+  d.pending_cores = core_bit(30);
+  d.count = 8'd1;
+  s5_alloc(d, tid, gen);
+  report_snoops(tid, gen, core_bit(30), own);
+  expect_marked(make_ack(OP_WBDATA, 30, tid, gen, addr, '0, 0), "marked EM victim WbData");
+  expect_marked(make_ack(OP_INVACK, 30, tid, gen, addr, own, 0), "marked EM victim InvAck");
+  expect_ack(make_ack(OP_INVACK, 30, tid, gen, addr, '0, 0), 0,
+             "EM victim InvAck with a zero mask after its BackInv");
+  expect_ack(make_ack(OP_WBDATA, 30, tid, gen, addr, '0, 0), 1, "EM victim WbData");
+  expect_ack(make_ack(OP_INVACK, 30, tid, gen, addr, own, 0), 1, "EM victim InvAck");
+  wait_free(NUM_TRACKERS, 10, "EM victim retire");
+
+  // Refuse an S victim's InvAck that carries the block's bit, and mark one
+  d.requester = 7'd0;
+  d.pending_cores = core_bit(2) | core_bit(5);
+  d.count = 8'd2;
+  s5_alloc(d, tid, gen);
+  report_snoops(tid, gen, core_bit(2) | core_bit(5), '0);
+  expect_ack(make_ack(OP_INVACK, 2, tid, gen, addr, own, 0), 0,
+             "S victim InvAck with the block's bit after its Inv");
+  expect_marked(make_ack(OP_INVACK, 2, tid, gen, addr, '0, 0), "marked S victim InvAck");
+  expect_ack(make_ack(OP_INVACK, 2, tid, gen, addr, '0, 0), 1, "S victim InvAck");
+  expect_ack(make_ack(OP_INVACK, 5, tid, gen, addr, '0, 0), 1, "S victim last InvAck");
+  wait_free(NUM_TRACKERS, 10, "S victim retire");
+
+  // Mark a region victim's answers for a block whose BackInv has left
+  presence = (GROUP_BLOCKS'(1) << (first + 2)) | (GROUP_BLOCKS'(1) << (first + 5));
+  d = blank_alloc();
+  d.kind = TRK_EVICT_REGION;
+  d.addr = base;
+  d.region_lock = 1'b1;
+  d.rlog = 3'd3;
+  d.set = test_set(0);
+  d.way_mask = NUM_WAYS'(1) << 8;
+  d.requester = 7'd7;
+  d.pending_cores = core_bit(7);
+  d.pending_blocks = presence;
+  d.count = 8'd2;
+  s5_alloc(d, tid, gen);
+  report_backinvs(tid, gen, presence);
+  expect_marked(make_ack(OP_WBDATA, 7, tid, gen, base + 2, '0, 0), "marked region WbData");
+  expect_marked(make_ack(OP_INVACK, 7, tid, gen, base, GROUP_BLOCKS'(1) << (first + 2), 0),
+                "marked region InvAck");
+  expect_ack(make_ack(OP_WBDATA, 7, tid, gen, base + 2, '0, 0), 1, "region WbData");
+  expect_ack(make_ack(OP_INVACK, 7, tid, gen, base, GROUP_BLOCKS'(1) << (first + 2), 0), 1,
+             "region InvAck, first block");
+  expect_ack(make_ack(OP_INVACK, 7, tid, gen, base, GROUP_BLOCKS'(1) << (first + 5), 0), 1,
+             "region InvAck, last block");
+  wait_free(NUM_TRACKERS, 10, "region victim retire");
+
+  repeat (REJECT_MAX + 2) @(negedge clk);
+  directed_check(model.stat_rejected - rejected_before == 11, $sformatf(
+                 "%0d rejections, expected 11", model.stat_rejected - rejected_before));
+  directed_check(model.stat_marked_awaited - awaited_before == 9, $sformatf(
+                 "%0d marked answers otherwise awaited, expected 9",
+                 model.stat_marked_awaited - awaited_before));
+  settle();
+endtask
+
 // A park naming a tracker that retired up to a few cycles earlier is ready at once
 task automatic case_park_after_retire();
   $display("case: park behind a tracker that has just retired");
@@ -924,6 +1037,7 @@ task automatic run_directed();
   case_never_snooped();
   case_stale_generation();
   case_region_victim();
+  case_marked_answers();
   case_region_early_ack();
   case_snoop_early_ack();
   case_request_early_ack();

@@ -85,7 +85,7 @@ function automatic void answer_allocation(int c, int tid, bit [GEN_W-1:0] gen, b
         void'(push_ack(
             due,
             make_ack(
-                OP_INVACK, core, tid, gen, d.addr, GROUP_BLOCKS'(1) << d.addr[3:0], 0
+                OP_INVACK, core, tid, gen, d.addr, mask, 0
             ),
             1,
             use_serial,
@@ -683,6 +683,7 @@ task automatic run_random();
   regions_in_use = 4;
   ack_delay_max = 40;
   hostile_percent = 3;
+  marked_percent = 5;
   ready_percent = 30;
   recover_permille = 4;
   run_phase("hostile", cycles / 4);
@@ -694,6 +695,7 @@ task automatic run_random();
   random_issue = 1;
   recover_permille = 0;
   hostile_percent = 0;
+  marked_percent = 0;
   ack_delay_min = 200;
   ack_delay_max = 400;
   need_way_percent = 90;
@@ -711,6 +713,8 @@ task automatic run_random();
            model.stat_follow_llc, model.stat_follow_rsp, model.stat_compack_first);
   $display("random: %0d snoop reports, %0d answers ahead of theirs rejected",
            model.stat_sent_reports, model.stat_early_rejected);
+  $display("random: %0d answers marked as taken ahead of their snoops rejected, %0d of them otherwise awaited",
+           model.stat_marked_rejected, model.stat_marked_awaited);
   $display(
       "random: of those, %0d from region victim owners, %0d from block victim or recovery cores, %0d to requests",
       model.stat_early_rejected - model.stat_early_core_rejected -
@@ -759,6 +763,8 @@ task automatic run_random();
                  "no block victim or recovery acknowledgement arrived ahead of its report");
   directed_check(model.stat_early_request_rejected > 0,
                  "no request acknowledgement arrived ahead of its snoop report");
+  directed_check(model.stat_marked_awaited > 0,
+                 "no answer marked as taken ahead of its snoop was otherwise awaited");
   directed_check(model.stat_recoveries_held > 0 && model.stat_recover_backinvs > 0,
                  "no recovery was held behind an older lock and then sent its BackInvs");
   directed_check(model.stat_blk_hits > 0 && model.stat_reg_hits > 0 && model.stat_rq_hits > 0,
