@@ -689,7 +689,11 @@ findings and what was built for each are below.
      - The mark is a flip-flop of the head entry and turns its opcode into one
        that no tracker awaits before the opcode selects the screening result,
        so the path gains no gate after the multiplexer.
-     - ``make synth`` (slack of that path)
+     - ``make synth``: the layout estimate meets 2.78 ns with +21.8 ps (the
+       S4 loop), and none of its four latest register paths, the last at
+       +50.9 ps, starts at the event queue. By ideal clocks, which the build
+       does not hold to zero, the path from the queue through screening to the
+       Write queue has -1.9 ps.
    * - A7
      - A rejected early WbData or FwdData must not queue a Write, and an
        acknowledgement behind it must not wait for a Write that never comes.
