@@ -303,11 +303,13 @@ void RefModel::fail(uint64_t cycle, const std::string& what) {
   }
 }
 
-void RefModel::log_event(int type, int source, Addr addr, int irq_class) {
+void RefModel::log_event(int type, int source, Addr addr, int irq_class, int way, bool region) {
   if (!log_.valid) {
     log_.valid = true;
     log_.type = type;
     log_.source = source;
+    log_.way = way;
+    log_.region = region;
     log_.addr = addr;
   } else {
     log_.overflow = true;
@@ -411,6 +413,15 @@ bool RefModel::holds(const Txn& txn, Addr block) const {
 // An answer counts only when it arrives in a cycle after the snoop to its core left the slice
 bool RefModel::answers_sent_snoop(const Txn& txn, int core, uint64_t cycle) const {
   return txn.sent_cores[core] && txn.sent_at[core] < cycle;
+}
+
+// Every block of the mask had its BackInv of a region victim valid on snoop out before this cycle
+bool RefModel::answers_sent_blocks(const Txn& txn, uint16_t mask, uint64_t cycle) const {
+  if (!mask || (mask & txn.sent_blocks) != mask) return false;
+  for (int index = 0; index < kGroupBlocks; ++index) {
+    if (((mask >> index) & 1) && txn.block_sent_at[static_cast<size_t>(index)] >= cycle) return false;
+  }
+  return true;
 }
 
 bool RefModel::block_locked(Addr block) const {
@@ -875,6 +886,9 @@ void RefModel::match(Port port, uint64_t cycle, const Message* msg, const LlcCom
       ++txn.backinvs_sent;
       txn.last_backinv = cycle;
       txn.sent_blocks |= msg->mask;
+      for (int index = 0; index < kGroupBlocks; ++index) {
+        if ((msg->mask >> index) & 1) txn.block_sent_at[static_cast<size_t>(index)] = cycle;
+      }
     }
     if (port == Port::Snoop) {
       txn.sent_cores[msg->dst] = true;
@@ -1044,7 +1058,7 @@ void RefModel::response(uint64_t cycle, const Message& msg) {
                    msg.mask == txn->evict_mask;
       } else if (txn->kind == Kind::EvictRegion) {
         accepted = src == txn->owner && msg.addr == txn->addr && popcount16(msg.mask) == 1 &&
-                   (msg.mask & txn->pending_blocks & txn->sent_blocks) == msg.mask;
+                   (msg.mask & txn->pending_blocks) == msg.mask && answers_sent_blocks(*txn, msg.mask, cycle);
         if (accepted) txn->pending_blocks &= static_cast<uint16_t>(~msg.mask);
       }
       if (accepted && txn->kind != Kind::EvictRegion) {
@@ -1085,7 +1099,7 @@ void RefModel::response(uint64_t cycle, const Message& msg) {
                    group_base(msg.addr) == group_base(txn->addr) && (block_bit(msg.addr) & txn->evict_mask);
       } else if (txn->kind == Kind::EvictRegion) {
         accepted = txn->owner == src && region_base(msg.addr, txn->rlog) == txn->addr &&
-                   (txn->pending_blocks & block_bit(msg.addr));
+                   (txn->pending_blocks & block_bit(msg.addr)) && answers_sent_blocks(*txn, block_bit(msg.addr), cycle);
       }
       if (accepted) {
         LlcCommand write;
@@ -1632,11 +1646,13 @@ void RefModel::count_ecc(uint64_t issue, int set, bool invalidates_key) {
   bool key = std::find(worst.begin(), worst.end(), 3) != worst.end();
 
   // Write back one corrected way, taken in turn from the scrub start
+  int scrub_way = 0;
   if (corrected) {
     ++counters_[CNT_CORR];
     for (int step = 0; step < kWays; ++step) {
       int way = (scrub_start_ + step) % kWays;
       if (worst[way] != 1) continue;
+      scrub_way = way;
       scrub_start_ = (way + 1) % kWays;
 
       // The start still advances when the invalidation of a lost key takes the write-back
@@ -1646,14 +1662,35 @@ void RefModel::count_ecc(uint64_t issue, int set, bool invalidates_key) {
   }
   if (body || key) ++counters_[CNT_UNCORR];
 
-  // Log one record per lookup, of its worst kind
+  // Log one record per lookup, of its worst kind. A lost key names its way and set, since its address is gone. A
+  // lost body names its entry, and a corrected error the entry of the way chosen for the write-back.
   if (key) {
-    log_event(LOG_UE_KEY, 0xFF, 0, IRQ_UNCORRECTABLE);
+    int way = static_cast<int>(std::find(worst.begin(), worst.end(), 3) - worst.begin());
+    log_event(LOG_UE_KEY, 0, static_cast<Addr>(set), IRQ_UNCORRECTABLE, way, false);
   } else if (body) {
-    log_event(LOG_UE_BODY, 0xFF, 0, IRQ_UNCORRECTABLE);
+    int way = static_cast<int>(std::find(worst.begin(), worst.end(), 2) - worst.begin());
+    log_entry(LOG_UE_BODY, set, way, issue, IRQ_UNCORRECTABLE);
   } else if (corrected) {
-    log_event(LOG_CORRECTED, 0xFF, 0, IRQ_CORRECTED);
+    log_entry(LOG_CORRECTED, set, scrub_way, issue, IRQ_CORRECTED);
   }
+}
+
+// Record of the entry that a lookup read from one way, with the block address, or a region's first block at the
+// applied region size
+void RefModel::log_entry(int type, int set, int way, uint64_t issue, int irq_class) {
+  const Fault* found = nullptr;
+  for (const Fault& fault : faults_) {
+    if (fault.set != set || fault.way != way || fault.cycle >= issue) continue;
+    if (fault.rewritten && fault.rewrite_issue + 3 <= issue) continue;
+    found = &fault;
+  }
+  if (!found) {
+    log_event(type, 0, 0, irq_class, way, false);
+    return;
+  }
+  const Entry& entry = found->entry;
+  Addr addr = entry.region ? region_base(entry.addr, mode_.rlog) : entry.addr;
+  log_event(type, 0, addr & kBlockAddrMask, irq_class, way, entry.region);
 }
 
 void RefModel::rewrite_way(int set, int way, uint64_t issue) {

@@ -292,6 +292,8 @@ struct ErrorLog {
   bool overflow = false;
   int type = 0;
   int source = 0;
+  int way = 0;
+  bool region = false;
   Addr addr = 0;
   uint32_t logged = 0;
 };
@@ -456,6 +458,7 @@ class RefModel {
     std::set<uint64_t> entries;
     int backinvs_sent = 0;
     uint16_t sent_blocks = 0;
+    std::array<uint64_t, kGroupBlocks> block_sent_at{};
     uint64_t last_backinv = 0;
     bool sent_any = false;
     bool lock_region = false;
@@ -471,7 +474,7 @@ class RefModel {
   };
 
   void fail(uint64_t cycle, const std::string& what);
-  void log_event(int type, int source, Addr addr, int irq_class);
+  void log_event(int type, int source, Addr addr, int irq_class, int way = 0, bool region = false);
   void reject(uint64_t cycle, int type, int source, Addr addr);
   void count_stale(int type, int source, Addr addr);
 
@@ -495,6 +498,7 @@ class RefModel {
 
   bool holds(const Txn& txn, Addr block) const;
   bool answers_sent_snoop(const Txn& txn, int core, uint64_t cycle) const;
+  bool answers_sent_blocks(const Txn& txn, uint16_t mask, uint64_t cycle) const;
   bool binding_ok(const Txn& txn, int tid, int gen, std::string& why) const;
   void bind(Txn& txn, int tid, int gen);
   void match(Port port, uint64_t cycle, const Message* msg, const LlcCommand* cmd);
@@ -507,6 +511,7 @@ class RefModel {
   void maybe_start_flush(uint64_t cycle);
 
   void count_ecc(uint64_t issue, int set, bool invalidates_key);
+  void log_entry(int type, int set, int way, uint64_t issue, int irq_class);
   void mark_lost_keys(int set, uint64_t issue);
   void drop_lost_key(int set, const Taken& taken);
   void rewrite_way(int set, int way, uint64_t issue);

@@ -597,12 +597,20 @@ void region_victim_early_ack() {
   check(bench.model.error_log().type == LOG_ACK && bench.model.error_log().source == 0,
         "early InvAck logged as type 6 with its source");
   check(bench.model.awaits(bench.addr(set, 0x100, 3), 0), "the block of the early InvAck stays pending");
+  size_t llc_before = bench.count(Port::Llc);
+  bench.ack_raw(OP_WBDATA, 0, tracker, 0, bench.addr(set, 0x100, 3));
+  check(bench.model.counter(CNT_REJECT) == 2 && bench.count(Port::Llc) == llc_before,
+        "early WbData of the owner rejected and not written");
   bench.ack_raw(OP_INVACK, 0, tracker, 0, d.victim_addr, first.mask);
   check(bench.model.block_locked(d.victim_addr), "region stays locked while a BackInv is unsent");
-  bench.model.snoop_out(bench.cycle++, second);
+
+  // An InvAck whose last flit arrives in the cycle of its BackInv is still early
+  bench.model.snoop_out(bench.cycle, second);
+  bench.ack_raw(OP_INVACK, 0, tracker, 0, d.victim_addr, second.mask);
+  check(bench.model.counter(CNT_REJECT) == 3, "InvAck in the cycle of its BackInv rejected");
   bench.cycle += 10;
   bench.ack_raw(OP_INVACK, 0, tracker, 0, d.victim_addr, second.mask);
-  check(bench.model.counter(CNT_REJECT) == 1, "InvAck after its BackInv accepted");
+  check(bench.model.counter(CNT_REJECT) == 3, "InvAck after its BackInv accepted");
   check(!bench.model.block_locked(d.victim_addr), "lock released after the last InvAck");
   auto rest = bench.send_all();
   check(has_llc(rest.llc, LLC_READSEND, a, 40, GRANT_E), "the request itself is served");
@@ -1165,9 +1173,10 @@ void ecc_scrub_counts() {
   }
   check(bench.model.counter(CNT_UNCORR) == 0, "no uncorrectable count for single errors");
   const ErrorLog& log = bench.model.error_log();
-  check(log.valid && log.type == LOG_CORRECTED && log.source == 0xFF && log.addr == 0 && log.overflow &&
-            log.logged == 3,
-        "three corrected records, the first kept with type 10, source 0xFF and address 0");
+  check(log.valid && log.type == LOG_CORRECTED && log.source == 0 && log.overflow && log.logged == 3,
+        "three corrected records, the first kept with type 10 and source 0");
+  check(log.way == 2 && log.region && log.addr == a,
+        "the first record names way 2, the written-back region entry, and its first block");
   check(((bench.model.irq_status() >> IRQ_CORRECTED) & 1) && !((bench.model.irq_status() >> IRQ_UNCORRECTABLE) & 1),
         "corrected class set in IRQ_STATUS, uncorrectable class clear");
   check(bench.model.record(a).str() == "R{1}" && bench.model.record(c).str() == "R{3}",
@@ -1274,7 +1283,8 @@ void recovery_full_region() {
   check(bench.model.counter(CNT_UNCORR) == 1 && bench.model.counter(CNT_CORR) == 0, "one uncorrectable lookup");
   check(bench.model.counter(CNT_LOOKUP) == lookups, "the recovery lookup decides no request");
   const ErrorLog& log = bench.model.error_log();
-  check(log.valid && log.type == LOG_UE_BODY && log.source == 0xFF && log.addr == 0, "logged as type 11, 0xFF, 0");
+  check(log.valid && log.type == LOG_UE_BODY && log.source == 0 && log.way == 6 && log.region && log.addr == base,
+        "logged as type 11 with source 0, way 6, the region flag and the region's first block");
   check((bench.model.irq_status() >> IRQ_UNCORRECTABLE) & 1, "uncorrectable class set in IRQ_STATUS");
   check(bench.model.pending_requests() == 1, "the request waits");
   check(bench.model.record(base + 7).state == DirState::I, "the region entry is gone");
@@ -1424,8 +1434,10 @@ void key_loss_uncontained() {
   check(bench.count(Port::Snoop) == 0 && bench.count(Port::Llc) == 1, "no snoop for a lost key, one LLC read");
   check(bench.model.counter(CNT_UNCORR) == 1 && bench.model.counter(CNT_DIRINV) == 0, "counted once, no invalidation");
   check(bench.model.counter(CNT_LOOKUP) > 0 && bench.model.active_transactions() == 1, "the GetM was decided");
-  check(bench.model.error_log().type == LOG_UE_KEY && bench.model.error_log().source == 0xFF,
-        "logged as uncontained, type 12");
+  const ErrorLog& log = bench.model.error_log();
+  check(log.type == LOG_UE_KEY && log.source == 0 && log.way == 11 && !log.region &&
+            log.addr == static_cast<Addr>(set),
+        "logged as uncontained, type 12, with way 11 and the set in place of the address");
   auto lost = bench.model.uncontained_blocks();
   check(lost.size() == 2 && lost[0] == std::min(b0, b1) && lost[1] == std::max(b0, b1), "both blocks uncontained");
   check(bench.model.record(b0).state == DirState::I && bench.model.region_blocks() == std::vector<Addr>{c},
