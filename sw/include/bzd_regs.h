@@ -94,7 +94,7 @@
 #define BZD_IRQ_EN_RESET            0x0000001Du
 #define BZD_IRQ_STATUS_RESET        0x00000000u
 
-/* ERR_INFO */
+/* ERR_INFO, where WAY and REGION name the entry of an ECC record and read 0 for every other type */
 #define BZD_ERR_INFO_VALID_SHIFT    0u
 #define BZD_ERR_INFO_VALID_MASK     0x00000001u
 #define BZD_ERR_INFO_OVERFLOW_SHIFT 1u
@@ -103,11 +103,16 @@
 #define BZD_ERR_INFO_TYPE_MASK      0x000000F0u
 #define BZD_ERR_INFO_SOURCE_SHIFT   8u
 #define BZD_ERR_INFO_SOURCE_MASK    0x0000FF00u
+#define BZD_ERR_INFO_WAY_SHIFT      16u
+#define BZD_ERR_INFO_WAY_MASK       0x000F0000u
+#define BZD_ERR_INFO_REGION_SHIFT   20u
+#define BZD_ERR_INFO_REGION_MASK    0x00100000u
 #define BZD_ERR_INFO_CLEAR          BZD_ERR_INFO_VALID_MASK
 #define BZD_ERR_INFO_RESET          0x00000000u
 
-/* ERR_ADDR_LO, ERR_ADDR_HI and ERR_COUNT */
+/* ERR_ADDR_LO, ERR_ADDR_HI and ERR_COUNT. A lost-key record (type 12) holds only its set, in ERR_ADDR_LO_SET. */
 #define BZD_ERR_ADDR_LO_MASK  0xFFFFFFFFu
+#define BZD_ERR_ADDR_LO_SET_MASK 0x000003FFu
 #define BZD_ERR_ADDR_LO_RESET 0x00000000u
 #define BZD_ERR_ADDR_HI_SHIFT 0u
 #define BZD_ERR_ADDR_HI_MASK  0x000003FFu
