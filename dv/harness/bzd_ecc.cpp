@@ -15,7 +15,8 @@ namespace bzd {
 
 namespace {
 
-constexpr uint32_t kLogSource = 0xFF;
+// Source of every ECC record, which no node sends
+constexpr uint32_t kLogSource = 0;
 
 // Extra mesh delay that keeps one core's acknowledgement or CompAck back, well inside the screening bound
 constexpr int kHoldBack = 300;
@@ -57,12 +58,21 @@ EccRegisters read_ecc_registers(Env& env) {
   return regs;
 }
 
-// Clear the error log and the interrupt status, in the slice and in the model
+// Clear the error log and the interrupt status, in the slice and in the model. Every field of the log, way and
+// region included, must read 0 afterwards.
 void clear_log(Env& env) {
   env.write_reg(BZD_ERR_INFO_OFFSET, BZD_ERR_INFO_CLEAR);
   env.write_reg(BZD_IRQ_STATUS_OFFSET, BZD_IRQ_ALL_MASK);
   env.model.clear_error_log();
   env.model.clear_irq_status(BZD_IRQ_ALL_MASK);
+  uint32_t info = env.read_reg(BZD_ERR_INFO_OFFSET);
+  uint32_t low = env.read_reg(BZD_ERR_ADDR_LO_OFFSET);
+  uint32_t high = env.read_reg(BZD_ERR_ADDR_HI_OFFSET);
+  uint32_t count = env.read_reg(BZD_ERR_COUNT_OFFSET);
+  if (info || low || high || count) {
+    env.fail("after the log was cleared: ERR_INFO " + hex(info) + ", ERR_ADDR_HI:LO " + hex(high) + ":" + hex(low) +
+             ", ERR_COUNT " + std::to_string(count) + ", expected all 0");
+  }
 }
 
 // What a case expects of the counters and the log since its snapshot, from the counting rules of the
@@ -74,6 +84,7 @@ struct EccExpect {
   int first_type = 0;
   int logged = 0;
   bool at_least = false;
+  bool from_model = true;
 };
 
 void expect_ecc(Env& env, const EccRegisters& before, const EccExpect& want, const char* when) {
@@ -100,10 +111,28 @@ void expect_ecc(Env& env, const EccRegisters& before, const EccExpect& want, con
   check("ERR_COUNT", static_cast<int>(now.count), want.logged);
   if (want.logged == 0) return;
 
-  // The first record of the log, with the source and address of the array
-  if (!(now.info & BZD_ERR_INFO_VALID_MASK) || type != want.first_type || source != kLogSource || now.addr != 0) {
-    env.fail(std::string(when) + ": ERR_INFO " + hex(now.info) + " address " + hex(now.addr) + ", expected type " +
-             std::to_string(want.first_type) + " source 0xff address 0");
+  // The first record of the log, each field against the model's record
+  if (!(now.info & BZD_ERR_INFO_VALID_MASK) || type != want.first_type || source != kLogSource ||
+      (now.info & kErrInfoZeroBits)) {
+    env.fail(std::string(when) + ": ERR_INFO " + hex(now.info) + ", expected type " + std::to_string(want.first_type) +
+             " source 0 and no bit outside the fields");
+  }
+  const ErrorLog& log = env.model.error_log();
+  int way = static_cast<int>((now.info & BZD_ERR_INFO_WAY_MASK) >> BZD_ERR_INFO_WAY_SHIFT);
+  bool region = now.info & BZD_ERR_INFO_REGION_MASK;
+  if (want.from_model) {
+    std::printf("  %s: model record type %d source %d way %d region %d address %s, slice way %d region %d address "
+                "%s\n",
+                when, log.type, log.source, log.way, log.region, hex(log.addr).c_str(), way, region,
+                hex(now.addr).c_str());
+    if (!log.valid || type != log.type || static_cast<int>(source) != log.source || way != log.way ||
+        region != log.region || now.addr != log.addr) {
+      env.fail(std::string(when) + ": the first record reads type " + std::to_string(type) + " source " +
+               std::to_string(source) + " way " + std::to_string(way) + " region " + std::to_string(region) +
+               " address " + hex(now.addr) + ", the model's is type " + std::to_string(log.type) + " source " +
+               std::to_string(log.source) + " way " + std::to_string(log.way) + " region " +
+               std::to_string(log.region) + " address " + hex(log.addr));
+    }
   }
   uint32_t bits = 0;
   if (want.corrected > 0) bits |= BZD_IRQ_CORRECTED_MASK;
@@ -113,6 +142,24 @@ void expect_ecc(Env& env, const EccRegisters& before, const EccExpect& want, con
   }
   uint32_t enabled = BZD_IRQ_EN_RESET & bits;
   if (enabled && !now.irq) env.fail(std::string(when) + ": irq is low with an enabled class in IRQ_STATUS");
+}
+
+// The first record names the entry the case injected into: its way, its format, and the block address of a block
+// entry, the first block of a region entry at the applied region size, or only the set for a lost key
+void expect_record(Env& env, const char* when, int type, int way, bool region, Addr addr, bool entry_known = true) {
+  EccRegisters now = read_ecc_registers(env);
+  int seen_type = static_cast<int>((now.info & BZD_ERR_INFO_TYPE_MASK) >> BZD_ERR_INFO_TYPE_SHIFT);
+  uint32_t source = (now.info & BZD_ERR_INFO_SOURCE_MASK) >> BZD_ERR_INFO_SOURCE_SHIFT;
+  int seen_way = static_cast<int>((now.info & BZD_ERR_INFO_WAY_MASK) >> BZD_ERR_INFO_WAY_SHIFT);
+  bool seen_region = now.info & BZD_ERR_INFO_REGION_MASK;
+  std::printf("  %s: record type %d source %u way %d region %d address %s, expected type %d way %d region %d "
+              "address %s\n",
+              when, seen_type, source, seen_way, seen_region, hex(now.addr).c_str(), type, way, region,
+              entry_known ? hex(addr).c_str() : "unspecified");
+  bool ok = (now.info & BZD_ERR_INFO_VALID_MASK) && seen_type == type && source == kLogSource && seen_way == way;
+  if (entry_known) ok = ok && seen_region == region && now.addr == addr;
+  if (type == BZD_ELOG_UE_KEY && (now.addr & ~Addr{BZD_ERR_ADDR_LO_SET_MASK})) ok = false;
+  if (!ok) env.fail(std::string(when) + ": the first record does not name the injected entry");
 }
 
 // Recovery BackInvs and their answers as the ports show them, and the lookups that report a lost entry
@@ -348,6 +395,8 @@ bool single_bit(uint64_t seed, bool region, ArrayWord word) {
   // Lookups three or more cycles apart: the first counts and writes back, the second counts nothing
   lookup_elsewhere(env, 20, set, 0x40);
   expect_ecc(env, before, {1, 0, 0, BZD_ELOG_CORRECTED, 1}, "after the first lookup");
+  expect_record(env, "after the first lookup", BZD_ELOG_CORRECTED, way, region,
+                region ? region_base(addr, env.model.mode().rlog) : addr);
   expect_scrubbed(env, set, way, entry, "after the first lookup");
   lookup_elsewhere(env, 21, set, 0x41);
   expect_ecc(env, before, {1, 0, 0, BZD_ELOG_CORRECTED, 1}, "after the second lookup");
@@ -390,6 +439,7 @@ bool key_copy(uint64_t seed, ArrayWord copy) {
   expect_state(env, owner, blocks[1], LineState::S, "owner after the forward");
   expect_state(env, 23, blocks[1], LineState::S, "requester after the forward");
   expect_ecc(env, before, {1, 0, 0, BZD_ELOG_CORRECTED, 1}, "after the lookup that hits the entry");
+  expect_record(env, "after the lookup that hits the entry", BZD_ELOG_CORRECTED, way, true, blocks[0]);
   entry.presence = static_cast<uint16_t>(entry.presence & ~(1u << (blocks[1] & 7)));
   expect_scrubbed(env, set, way, entry, "after the lookup that hits the entry");
   lookup_elsewhere(env, 24, set, 0x42);
@@ -429,6 +479,7 @@ bool key_lost(uint64_t seed) {
   if (watch.snoops != snoops) env.fail("a snoop was sent for a lost key");
   expect_state(env, 6, shared, LineState::S, "requester beside the lost key");
   expect_ecc(env, before, {0, 1, 0, BZD_ELOG_UE_KEY, 1}, "after the lookup");
+  expect_record(env, "after the lookup", BZD_ELOG_UE_KEY, way, false, static_cast<Addr>(set));
   expect_invalidated(env, set, way, entry, false, "after the lookup");
   std::string lost;
   for (Addr addr : env.model.uncontained_blocks()) lost += " " + hex(addr);
@@ -478,6 +529,7 @@ bool key_full_set(uint64_t seed) {
   if (watch.key_decided_traces != 1) env.fail("the lookup that reported the lost key did not decide its GetM");
   if (!evicted) env.fail("the lookup beside the lost key did not take a victim for its new entry");
   expect_ecc(env, before, {0, 1, -1, BZD_ELOG_UE_KEY, 1}, "after the store");
+  expect_record(env, "after the store", BZD_ELOG_UE_KEY, way, false, static_cast<Addr>(set));
   expect_invalidated(env, set, way, entry, false, "after the store");
   expect_state(env, 70, fresh, LineState::M, "requester beside the lost key");
   expect_state(env, 43, bases[3], LineState::M, "owner of an untracked block");
@@ -523,6 +575,7 @@ bool key_beside_body(uint64_t seed) {
   if (!waited) env.fail("the request of the lookup that recovered was decided in that lookup");
   watch.check(bases[2], region_group_mask(bases[2], 3), 1, what);
   expect_ecc(env, before, {0, 1, kCores, BZD_ELOG_UE_KEY, 1}, "after the recovery");
+  expect_record(env, "after the recovery", BZD_ELOG_UE_KEY, ways[0], false, static_cast<Addr>(set));
   expect_invalidated(env, set, ways[0], lost_key, true, "the lost key after the recovery");
   expect_invalidated(env, set, ways[2], lost_body, true, "the lost body after the recovery");
   expect_given_up(env, 62, {bases[2]}, "owner after the recovery");
@@ -576,6 +629,8 @@ bool key_flush(uint64_t seed) {
   if (watch.uncontained_traces != 2) env.fail("expected two lookups in all to report a lost key");
   if (watch.key_decided_traces != 2 - by_walk) env.fail("the request after the mode change did not report the key");
   expect_ecc(env, before, {0, 2, -1, BZD_ELOG_UE_KEY, -1, true}, "after the mode change and a request");
+  expect_record(env, "after the mode change and a request", BZD_ELOG_UE_KEY,
+                std::min(ways[0], ways[1]), false, static_cast<Addr>(set));
   expect_invalidated(env, set, ways[0], entries[0], true, "the first lost key");
   expect_invalidated(env, set, ways[1], entries[1], true, "the second lost key");
   expect_state(env, 80, bases[0], LineState::M, "owner of an untracked block");
@@ -611,6 +666,7 @@ bool body_block(uint64_t seed, bool dirty) {
   if (watch.recover_traces != 1) env.fail("expected one lookup to start a recovery");
   watch.check(block, block_bit(block), dirty ? 1 : 0, what);
   expect_ecc(env, before, {0, 1, kCores, BZD_ELOG_UE_BODY, 1}, "after the recovery");
+  expect_record(env, "after the recovery", BZD_ELOG_UE_BODY, way, false, block);
   expect_invalidated(env, set, way, entry, true, "after the recovery");
   for (int core : holders) expect_given_up(env, core, {block}, "holder after the recovery");
 
@@ -680,6 +736,7 @@ bool full_region(uint64_t seed) {
     if (waits == 0) env.fail("the request to the region never waited for the recovery");
   }
   expect_ecc(env, before, {0, 1, kCores, BZD_ELOG_UE_BODY, 1}, "after the recovery");
+  expect_record(env, "after the recovery", BZD_ELOG_UE_BODY, way, true, blocks[0]);
   expect_given_up(env, owner, blocks, "owner after the recovery");
   expect_state(env, waiter, waited, LineState::E, "requester after the recovery");
   return finish_race(env, Covers(), what);
@@ -729,6 +786,7 @@ bool several_ways(uint64_t seed) {
     previous = rec->tracker;
   }
   expect_ecc(env, before, {0, 3, 3 * kCores, BZD_ELOG_UE_BODY, 3, true}, "after the recoveries");
+  expect_record(env, "after the recoveries", BZD_ELOG_UE_BODY, entries[1].way, true, entries[1].base);
   expect_state(env, entries[0].owner, entries[0].base, LineState::M, "owner of the way without an error");
   return finish_race(env, Covers(), what);
 }
@@ -804,6 +862,7 @@ bool locked_entry(uint64_t seed, bool grant) {
              std::to_string(requester) + "'s CompAck was accepted in cycle " + std::to_string(compack));
   }
   expect_ecc(env, before, {0, 1, kCores, BZD_ELOG_UE_BODY, 1}, "after the recovery");
+  expect_record(env, "after the recovery", BZD_ELOG_UE_BODY, way, grant, grant ? region_base(entry_addr, 3) : block);
   expect_invalidated(env, set, way, entry, true, "after the recovery");
   expect_given_up(env, requester, dirty, "requester after the recovery");
 
@@ -855,6 +914,7 @@ bool putm_across_recovery(uint64_t seed) {
   // Two WbData: the owner's other block and the writer's store, never the stale copy of the PutM
   watch.check(blocks[0], region_group_mask(blocks[0], 3), 2, what);
   expect_ecc(env, before, {0, 1, kCores, BZD_ELOG_UE_BODY, 1}, "after the recovery");
+  expect_record(env, "after the recovery", BZD_ELOG_UE_BODY, way, true, blocks[0]);
   expect_given_up(env, writer, {block}, "writer after the recovery");
   expect_given_up(env, owner, {blocks[0]}, "owner after the recovery");
   reload(env, 9, block);
@@ -887,6 +947,7 @@ bool flush_step(uint64_t seed) {
   if (watch.recover_traces != 1) env.fail("expected one flush step to start a recovery");
   watch.check(region_base(blocks[0], 3), region_group_mask(blocks[0], 3), 3, what);
   expect_ecc(env, before, {0, 1, -1, BZD_ELOG_UE_BODY, 1}, "after the mode change");
+  expect_record(env, "after the mode change", BZD_ELOG_UE_BODY, way, true, region_base(blocks[0], 3));
   expect_given_up(env, owner, blocks, "owner after the flush");
   for (Addr addr : blocks) env.caches[20]->load(addr);
   env.drain();
@@ -910,16 +971,195 @@ bool invalid_body(uint64_t seed) {
   EccRegisters before = read_ecc_registers(env);
   env.inject(set, way, EccFault::Body);
   lookup_elsewhere(env, 20, set, 0x4a);
-  expect_ecc(env, before, {1, 0, 0, BZD_ELOG_CORRECTED, 1}, "after the first lookup");
+  expect_ecc(env, before, {1, 0, 0, BZD_ELOG_CORRECTED, 1, false, false}, "after the first lookup");
+
+  // The entry layout gives no region flag or address for an invalid way, so only its way is checked
+  expect_record(env, "after the first lookup", BZD_ELOG_CORRECTED, way, false, 0, false);
   expect_scrubbed(env, set, way, entry, "after the first lookup");
   lookup_elsewhere(env, 21, set, 0x4b);
-  expect_ecc(env, before, {1, 0, 0, BZD_ELOG_CORRECTED, 1}, "after the second lookup");
+  expect_ecc(env, before, {1, 0, 0, BZD_ELOG_CORRECTED, 1, false, false}, "after the second lookup");
   if (watch.recover_traces || watch.uncontained_traces) env.fail("an invalid way was reported as lost");
 
   // The model keeps no invalid ways, so clear what this case checked above before the register check
   env.write_reg(BZD_CNT_CORR_OFFSET, 0);
   env.model.clear_counter(CNT_CORR);
   clear_log(env);
+  return finish_race(env, Covers(), what);
+}
+
+// Log fields of each kind of ECC record, one error per phase with the log cleared between phases
+
+// Upper field that reaches bit 41 of the block address, so ERR_ADDR_HI is exercised
+constexpr uint32_t kHighUpper = 0x1F5A3C7;
+
+// A region entry of one owner holding only the last block of its region, so the record must clear the block index
+Addr make_tail_region(Env& env, int owner, int set, uint32_t upper) {
+  Addr block = env.address(set, upper, (1 << env.model.mode().rlog) - 1);
+  env.caches[owner]->store(block);
+  env.drain();
+  BlockRecord rec = env.model.record(block);
+  if (rec.state != DirState::R || rec.owner != owner) env.fail("setup: region block is " + rec.str());
+  return block;
+}
+
+// Apply a mode through the whole sequence. The outcome is judged by the mode applied, not by the run, which may
+// have failed in an earlier phase.
+bool switch_mode(Env& env, const Mode& next) {
+  std::printf("  mode change to a region of %d blocks, hashed %d in cycle %llu\n", 1 << next.rlog, next.hash,
+              (unsigned long long)env.cycle());
+  env.write_mode(next);
+  env.run_until([&] { return (env.read_reg(BZD_STATUS_OFFSET) & BZD_STATUS_FLUSHED_MASK) != 0; }, 400000,
+                "STATUS flushed");
+  if (!env.model.flushed()) env.fail("STATUS shows flushed before FlushDone reached the slice");
+  env.commit_mode();
+  const Mode& now = env.model.mode();
+  return now.rlog == next.rlog && now.hash == next.hash && env.model.request_in_open();
+}
+
+// Fill the first free ways of a set with private regions of other cores, so the next entry takes a way above them
+void fill_ways(Env& env, int set, int count) {
+  for (int index = 0; index < count; ++index) {
+    lookup_elsewhere(env, 100 + index, set, static_cast<uint32_t>(0x80 + index));
+  }
+}
+
+// One corrected error in an entry placed above fill other entries, seen by a lookup of another request in its set
+void corrected_phase(Env& env, const char* when, int set, int fill, bool region, EccFault fault, ArrayWord word,
+                     int core) {
+  std::printf("  phase: %s\n", when);
+  int rlog = env.model.mode().rlog;
+  fill_ways(env, set, fill);
+  Addr addr = region ? make_tail_region(env, core, set, kHighUpper) : make_shared(env, set, kHighUpper, {core, core + 1});
+  int way = locate(env, set, addr, region, region ? core : -1);
+  clear_log(env);
+  EccRegisters before = read_ecc_registers(env);
+  env.inject(set, way, fault, word);
+  lookup_elsewhere(env, core + 2, set, 0x51);
+  expect_ecc(env, before, {1, 0, 0, BZD_ELOG_CORRECTED, 1}, when);
+  expect_record(env, when, BZD_ELOG_CORRECTED, way, region, region ? region_base(addr, rlog) : addr);
+}
+
+bool log_fields(uint64_t seed) {
+  const char* what = "fields of corrected-error records in plain and hashed modes and in a flush step";
+  std::printf("-- %s\n", what);
+  Env env(race_knobs(), seed, "ecc_log_fields");
+  if (!start_race(env)) return false;
+  RecoveryWatch watch(env);
+
+  // Reset mode: a region of 8 blocks, plain mapping
+  corrected_phase(env, "block entry, body bit", 400, 3, false, EccFault::Single, ArrayWord::Body, 10);
+  corrected_phase(env, "region entry, key copy A bit", 401, 6, true, EccFault::Single, ArrayWord::KeyA, 20);
+  corrected_phase(env, "region entry, two bits in key copy B", 402, 9, true, EccFault::KeyCopy, ArrayWord::KeyB, 30);
+
+  // Hashed mapping with a region of 16 blocks
+  Mode hashed = env.model.mode();
+  hashed.rlog = 4;
+  hashed.hash = true;
+  if (!switch_mode(env, hashed)) {
+    std::printf("FAIL %s: the mode change did not complete\n", what);
+    return false;
+  }
+  corrected_phase(env, "hashed, region entry of 16 blocks, key copy B bit", 403, 12, true, EccFault::Single,
+                  ArrayWord::KeyB, 40);
+  corrected_phase(env, "hashed, block entry, key copy A bit", 404, 5, false, EccFault::Single, ArrayWord::KeyA, 50);
+
+  // A corrected error that the flush walk finds first is logged at the region size applied during the walk
+  std::printf("  phase: corrected error found by a flush step\n");
+  int set = 405;
+  int owner = 60;
+  fill_ways(env, set, 10);
+  Addr block = make_tail_region(env, owner, set, kHighUpper);
+  int way = locate(env, set, block, true, owner);
+  clear_log(env);
+  EccRegisters before = read_ecc_registers(env);
+  uint64_t steps = 0;
+  watch.on_decision = [&](const Decision& d) {
+    if (d.set == set && !is_request(d.opcode)) ++steps;
+  };
+  env.inject(set, way, EccFault::Single, ArrayWord::Body);
+  Mode plain = hashed;
+  plain.rlog = 2;
+  plain.hash = false;
+  if (!switch_mode(env, plain)) {
+    std::printf("FAIL %s: the mode change did not complete\n", what);
+    return false;
+  }
+  std::printf("  %llu flush steps in set %d\n", (unsigned long long)steps, set);
+  if (!steps) env.fail("no flush step looked up the set with the corrected error");
+
+  // Flush steps of one set can follow each other closely, so the error may be counted more than once
+  expect_ecc(env, before, {1, 0, -1, BZD_ELOG_CORRECTED, 1, true}, "after the flush");
+  expect_record(env, "after the flush", BZD_ELOG_CORRECTED, way, true, region_base(block, hashed.rlog));
+  expect_given_up(env, owner, {block}, "owner after the flush");
+  if (watch.recover_traces || watch.uncontained_traces) env.fail("a corrected error was reported as lost");
+  return finish_race(env, Covers(), what);
+}
+
+// Lost bodies and a lost key in hashed mode with a region of 16 blocks, one per phase
+
+bool log_lost(uint64_t seed) {
+  const char* what = "fields of lost-body and lost-key records in hashed mode";
+  std::printf("-- %s\n", what);
+  Env env(race_knobs(), seed, "ecc_log_lost");
+  if (!start_race(env)) return false;
+  Mode hashed = env.model.mode();
+  hashed.rlog = 4;
+  hashed.hash = true;
+  if (!switch_mode(env, hashed)) {
+    std::printf("FAIL %s: the mode change did not complete\n", what);
+    return false;
+  }
+  RecoveryWatch watch(env);
+
+  // Lost body of a region entry with two dirty blocks, neither the first of the region
+  std::printf("  phase: lost body of a region entry\n");
+  int set = 410;
+  int owner = 40;
+  fill_ways(env, set, 5);
+  std::vector<Addr> blocks = {env.address(set, kHighUpper, 3), env.address(set, kHighUpper, 12)};
+  for (Addr addr : blocks) {
+    env.caches[owner]->store(addr);
+    env.drain();
+  }
+  int way = locate(env, set, blocks[0], true, owner);
+  clear_log(env);
+  EccRegisters before = read_ecc_registers(env);
+  env.inject(set, way, EccFault::Body);
+  lookup_elsewhere(env, 41, set, 0x52);
+  watch.check(region_base(blocks[0], 4), region_group_mask(blocks[0], 4), 2, what);
+  expect_ecc(env, before, {0, 1, kCores, BZD_ELOG_UE_BODY, 1}, "after the region's recovery");
+  expect_record(env, "after the region's recovery", BZD_ELOG_UE_BODY, way, true, region_base(blocks[0], 4));
+  expect_given_up(env, owner, blocks, "owner after the recovery");
+
+  // Lost body of a block entry whose owner holds it dirty
+  std::printf("  phase: lost body of a block entry\n");
+  set = 412;
+  fill_ways(env, set, 10);
+  Addr block = env.address(set, kHighUpper, 7);
+  make_block_owner(env, 42, 43, block);
+  way = locate(env, set, block, false, -1);
+  clear_log(env);
+  before = read_ecc_registers(env);
+  env.inject(set, way, EccFault::Body);
+  lookup_elsewhere(env, 44, set, 0x53);
+  watch.check(block, block_bit(block), 1, what);
+  expect_ecc(env, before, {0, 1, kCores, BZD_ELOG_UE_BODY, 1}, "after the block's recovery");
+  expect_record(env, "after the block's recovery", BZD_ELOG_UE_BODY, way, false, block);
+  expect_given_up(env, 42, {block}, "owner after the recovery");
+
+  // Lost key of a region entry: the record holds the set alone and no region flag
+  std::printf("  phase: lost key of a region entry\n");
+  set = 411;
+  fill_ways(env, set, 14);
+  Addr lost = make_tail_region(env, 45, set, kHighUpper);
+  way = locate(env, set, lost, true, 45);
+  clear_log(env);
+  before = read_ecc_registers(env);
+  env.inject(set, way, EccFault::Key);
+  lookup_elsewhere(env, 46, set, 0x54);
+  expect_ecc(env, before, {0, 1, 0, BZD_ELOG_UE_KEY, 1}, "after the lost key");
+  expect_record(env, "after the lost key", BZD_ELOG_UE_KEY, way, false, static_cast<Addr>(set));
+  expect_state(env, 45, lost, LineState::M, "owner of an untracked block");
   return finish_race(env, Covers(), what);
 }
 
@@ -1045,6 +1285,8 @@ std::vector<RaceTest> ecc_tests() {
       {"ecc_grant_in_flight", [](uint64_t seed) { return locked_entry(seed, true); }},
       {"ecc_putm_recovery", putm_across_recovery},
       {"ecc_flush_step", flush_step},
+      {"ecc_log_fields", log_fields},
+      {"ecc_log_lost", log_lost},
   };
 }
 

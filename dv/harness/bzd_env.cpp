@@ -880,15 +880,24 @@ bool Env::check_registers() {
   bool overflow = info & BZD_ERR_INFO_OVERFLOW_MASK;
   int type = static_cast<int>((info & BZD_ERR_INFO_TYPE_MASK) >> BZD_ERR_INFO_TYPE_SHIFT);
   int source = static_cast<int>((info & BZD_ERR_INFO_SOURCE_MASK) >> BZD_ERR_INFO_SOURCE_SHIFT);
-  std::printf("  ERR_INFO     valid %d overflow %d type %d source %d addr 0x%llx count %u, model logged %u\n", valid,
-              overflow, type, source, (unsigned long long)addr, count, log.logged);
+  int way = static_cast<int>((info & BZD_ERR_INFO_WAY_MASK) >> BZD_ERR_INFO_WAY_SHIFT);
+  bool region = info & BZD_ERR_INFO_REGION_MASK;
+  std::printf("  ERR_INFO     valid %d overflow %d type %d source %d way %d region %d addr 0x%llx count %u, model "
+              "logged %u\n",
+              valid, overflow, type, source, way, region, (unsigned long long)addr, count, log.logged);
   if (valid != log.valid || overflow != log.overflow) {
     fail("ERR_INFO valid/overflow differ from the model");
     ok = false;
   }
-  if (log.valid && log.logged == 1 && (type != log.type || source != log.source || addr != log.addr)) {
+  if (info & kErrInfoZeroBits) {
+    fail("ERR_INFO " + hex(info) + " has bits set outside its fields");
+    ok = false;
+  }
+  if (log.valid && log.logged == 1 &&
+      (type != log.type || source != log.source || way != log.way || region != log.region || addr != log.addr)) {
     fail("ERR_INFO first error differs from the model's type " + std::to_string(log.type) + " source " +
-         std::to_string(log.source));
+         std::to_string(log.source) + " way " + std::to_string(log.way) + " region " + std::to_string(log.region) +
+         " address " + hex(log.addr));
     ok = false;
   }
   if (count != log.logged) {

@@ -272,6 +272,9 @@ enum HostileKind : int {
 };
 const char* hostile_name(int kind);
 
+// ERR_INFO bits outside its fields, which read 0
+constexpr uint32_t kErrInfoZeroBits = 0xFFE0000Cu;
+
 // Cycles without a decision of a set before bits of the set may be flipped. A bank drains a record in every cycle in
 // which no lookup reads it, so even a stream into the same bank leaves none of the set's records buffered by then.
 constexpr uint64_t kInjectQuietCycles = 32;
