@@ -1193,7 +1193,7 @@ const std::map<std::string, std::vector<std::string>>& groups() {
       {"early_invack", {"race_early_invack"}},
       {"throughput", {"throughput"}},
       {"modes", {"mode_registers", "mode_reset", "mode_flush_paced", "mode_traffic"}},
-      {"errors", {"error_log", "early_answers"}},
+      {"errors", {"error_log", "early_answers", "held_answers"}},
       {"suite", {"random", "same_set", "same_block", "retry_full", "compack_first", "hostile_puts",
                  "duplicate_acks"}},
       {"quiet", {"random_quiet"}},
@@ -1203,9 +1203,9 @@ const std::map<std::string, std::vector<std::string>>& groups() {
       {"races16", {"race_full_region16"}},
       {"storm", {"storm_set", "storm_bank"}},
       {"registers", {"response_in_rejects", "response_in_framing", "register_map"}},
-      {"ecc", {"ecc_single", "ecc_key_copy", "ecc_invalid_body"}},
+      {"ecc", {"ecc_single", "ecc_key_copy", "ecc_invalid_body", "ecc_log_fields"}},
       {"ecc_recovery", {"ecc_key_lost", "ecc_body_block", "ecc_full_region", "ecc_several_ways", "ecc_locked_entry",
-                        "ecc_grant_in_flight", "ecc_putm_recovery", "ecc_flush_step"}},
+                        "ecc_grant_in_flight", "ecc_putm_recovery", "ecc_flush_step", "ecc_log_lost"}},
   };
   return table;
 }
