@@ -479,7 +479,7 @@ top_modes              1 2        register sequence: MODE write in the first    
                                   with 1% hostile messages, requests held at
                                   request in across each switch and re-sent to the
                                   stand-in home (R11)
-top_errors             1          error log one event at a time (reserved opcode,  passes
+top_errors             1          error log one event at a time (reserved opcode,  known issue
                                   wrong class, misrouted, out-of-range requester,
                                   unexpected ack, stale Put and Upgrade, response
                                   in drops, refused MODE write) with type, source,
@@ -488,7 +488,12 @@ top_errors             1          error log one event at a time (reserved opcode
                                   counter clear by write; unmapped offsets;
                                   InvAck, FwdAck and FwdData sent with a live
                                   tracker ahead of their snoop, which snoop
-                                  credits held back 150 cycles keep in the slice
+                                  credits held back 150 cycles keep in the slice;
+                                  the same answers, and a region owner's WbData
+                                  and InvAck for a block whose BackInv is still
+                                  paced, taken by response in before their snoop
+                                  and held there behind a Write at a stopped LLC
+                                  port until it has left (``held_answers``)
 top_suite_r1           1 2        ``random`` and the ``directed`` cases in plain   passes     
                                   sparse mode (MODE 0x20), set through the mode
                                   sequence after reset
@@ -535,14 +540,17 @@ top_compress           1          32,768 private blocks in whole regions at     
 top_registers          1          response-in framing and rejected responses,      passes
                                   register map, unmapped reads, refused MODE
                                   writes only when refused
-top_ecc                1          single-bit and one-copy key errors corrected,    passes
+top_ecc                1          single-bit and one-copy key errors corrected,    known issue
                                   counted and written back, a lost body in an
-                                  invalid way (see ECC tests)
-top_ecc_recovery       1          lost keys, lost bodies of block and region       passes
+                                  invalid way, the fields of corrected records in
+                                  plain and hashed modes and in a flush step (see
+                                  ECC tests)
+top_ecc_recovery       1          lost keys, lost bodies of block and region       known issue
                                   entries, the full dirty 16-block region (R7),
                                   several lost ways of one set, a locked entry,
                                   recovery beside a grant in flight (D4), a PutM
-                                  across a recovery, a flush step
+                                  across a recovery, a flush step, the fields of
+                                  lost-body and lost-key records in hashed mode
 top_ecc_random         1 2        the traffic of ``top_random`` with errors of     passes
                                   every kind injected into quiet sets
 tracker_fields         1          acknowledgement fields that a tracker must       passes
@@ -550,7 +558,10 @@ tracker_fields         1          acknowledgement fields that a tracker must    
 ====================== ========== ================================================ ===========
 
 dv/known_issues.txt lists the mutant ``m12`` (see the mutants document), which
-no test can catch.
+no test can catch. It also lists ``top_errors``, because the design accepts an
+answer that response in took before its snoop left when the answer is screened
+after that, and ``top_ecc`` and ``top_ecc_recovery``, because the design does
+not yet fill the way, region and address fields of ECC records.
 
 The six mode suites at two seeds add about ten minutes of CPU time to
 ``make test``, about two minutes on 8 cores.
@@ -568,6 +579,35 @@ Some checks cannot run in some modes or are not reached at all, as follows.
 * The stale Get from the recorded owner (type 9) and malformed messages
   (type 4) are not injected, because the cache models never send them.
 * ERR_COUNT saturation is not reached, which would take 2^32 events.
+
+Held answers
+------------
+
+``held_answers`` in ``top_errors`` checks that an answer is judged by the
+cycle in which response in takes its last flit, not by the cycle in which the
+slice screens it. It stops the LLC port (``llc_req_ready`` low) and lets a
+FwdData or WbData reach response in, so that its Write waits at the port and
+every message behind it waits at response in. The answers are then sent with
+the tracker and generation of a live transaction, from a core whose snoop
+has not yet left:
+
+* two InvAcks for the Invs of a GetM to nine sharers, which wait for snoop
+  credits that return after 150 cycles,
+* a FwdData and a FwdAck for a forward that waits for a credit in the same
+  way, with the tracker and generation that the specification predicts (the
+  lowest free tracker, its generation plus one),
+* the owner's WbData and InvAck of a paced region victim (PACE 60) for a block
+  whose BackInv has not yet left, sent behind the WbData of the victim's first
+  BackInv.
+
+The port is released only after each of those snoops has left. The case is
+reached only when each answer's last flit came after the held data and
+before its snoop, and the snoop before the release. Each answer must be
+rejected as not expected: CNT_REJECT rises by the number of answers, ERR_INFO
+holds type 6 with the source and address of the first of them, ERR_COUNT
+equals that number, and IRQ_STATUS bit 0 and ``irq`` are set. The real
+answers that follow are accepted, the grants and the writebacks complete, and
+the run ends with the counters, the log and IRQ_STATUS equal to the model's.
 
 Reset tests
 -----------
@@ -710,20 +750,25 @@ the invariants and the data checks from then on, including the cache models'
 checks of the snoops they receive.
 
 The cases below run in two entries. ``top_ecc`` runs ``ecc_single``,
-``ecc_key_copy`` and ``ecc_invalid_body``, and ``top_ecc_recovery`` runs the
-others. Each case starts from reset at region size 8, unless the table
+``ecc_key_copy``, ``ecc_invalid_body`` and ``ecc_log_fields``, and
+``top_ecc_recovery`` runs the others. Each case starts from reset at region size 8, unless the table
 says otherwise, clears the error log and IRQ_STATUS before it injects, and
 reads CNT_CORR, CNT_UNCORR, CNT_DIRINV, ERR_INFO, ERR_ADDR, ERR_COUNT,
 IRQ_STATUS and ``irq`` through the register header. The lookups of one set
 are at least three cycles apart, so the counts below are exact by the
-counting rule of the specification. At its end every case also compares all
-counters, the log and IRQ_STATUS with the model.
+counting rule of the specification. The first record of the log must match
+the model's in every field (type, source, way, region flag and address) and
+name the entry that the case injected into: its way as the array holds it,
+the block address of a block entry or the first block of a region entry at
+the applied region size, or only the set for a lost key. Each clear of the log
+must leave ERR_INFO, ERR_ADDR_LO, ERR_ADDR_HI and ERR_COUNT at 0. At its end
+every case also compares all counters, the log and IRQ_STATUS with the model.
 
 ======================== =================================== ==================================================
 Case                     Fault                               What must happen
 ======================== =================================== ==================================================
 ``ecc_single``           one bit in key copy A, key copy B   The next lookup of the set adds 1 to CNT_CORR and
-                         and the body, of a block entry      logs type 10 with source 0xFF and address 0,
+                         and the body, of a block entry      logs type 10 with the entry's way and address,
                          S {2, 3} and of a region entry      IRQ_STATUS bit 2 and ``irq`` are set, and the way
                          with two dirty blocks               then reads clean with the same entry. A second
                                                              lookup adds nothing. A GetM still invalidates both
@@ -733,7 +778,9 @@ Case                     Fault                               What must happen
                          three dirty blocks                  adds 1, the way is written back and a later lookup
                                                              adds nothing.
 ``ecc_invalid_body``     two body bits of an invalid way     Counted as corrected (type 10) and cleared by the
-                                                             write-back.
+                                                             write-back. The record names the way. Its region
+                                                             flag and address are not checked, because an
+                                                             invalid way holds no entry.
 ``ecc_key_lost``         both key copies of a region entry   The lookup of the set's block entry reports the
                          beside a block entry S              loss and decides its GetS, and no snoop is sent.
                                                              CNT_UNCORR adds 1, type 12, IRQ_STATUS bit 3. The
@@ -787,6 +834,24 @@ Case                     Fault                               What must happen
                          three dirty blocks, before a mode   recovers the entry (one BackInv per core with the
                          change                              region's mask, three WbData), and the change
                                                              completes with the LLC holding every store.
+``ecc_log_fields``       one error at a time, the log        Each record is type 10 with the entry's way, its
+                         cleared between them: one bit in    region flag and its address. Every entry uses an
+                         the body of a block entry S, one    upper field that reaches bit 41, so ERR_ADDR_HI is
+                         bit in key copy A and two in key    not 0, and every region entry holds only the last
+                         copy B of region entries, at        block of its region, so the record must clear the
+                         region size 8; then one bit in key  block index. The flush step's record gives the
+                         copy B of a region entry and in     region's first block at region size 16, the size
+                         key copy A of a block entry, in     applied during the walk.
+                         hashed mode at region size 16;
+                         then one body bit of a region
+                         entry before a change to plain
+                         mode at region size 4
+``ecc_log_lost``         in hashed mode at region size 16,   Type 11 with the way, the region flag and the
+                         one at a time: the body of a        region's first block, then type 11 with the way and
+                         region entry with blocks 3 and 12   the block's address, then type 12 with the way, no
+                         dirty, the body of a block entry    region flag and only the set in ERR_ADDR_LO.
+                         EM whose owner holds it dirty, both
+                         key copies of a region entry
 ======================== =================================== ==================================================
 
 Every recovery must send its first BackInv no sooner than 512 cycles after
@@ -825,6 +890,9 @@ The ECC tests do not cover the following.
   cases. The random test meets some of them and relies on the model.
 * A lookup that finds no free tracker for its recovery is not forced.
 * The pseudo-LRU bits have no ECC and are not flipped.
+* When one lookup sees correctable errors in several ways, the model logs the
+  entry of the way that the lookup writes back, and for several lost bodies or
+  lost keys the lowest such way. No directed case depends on this choice.
 * The model keeps entries, not ways, so it is not told of a fault in an
   invalid way. ``ecc_invalid_body`` checks its own figures and then clears
   CNT_CORR and the log in the slice and the model before the register check.
