@@ -19,6 +19,10 @@ constexpr int kSlowCredits = 150;
 // Sharers of the block whose GetM sends more Invs than there are snoop credits
 constexpr int kSharers = 12;
 
+// Cycles allowed for a held case to drain. Each needs about 2,000, and a design that accepts a held answer
+// never drains, so the limit keeps that failure short.
+constexpr uint64_t kHeldDrainLimit = 10000;
+
 // Extra delay of a reader's CompAck, within the screening bound, to keep it out of response in while the LLC
 // port is stopped
 constexpr int kLateCompAck = 300;
@@ -429,7 +433,7 @@ bool held_request_answers(uint64_t seed, bool forward) {
   for (int core = first_sharer; core < first_sharer + sharers; ++core) env.knobs.extra_to_home[core] = 0;
   env.knobs.extra_to_home[71] = 0;
   if (!forward) env.caches[70]->load(owned);
-  env.drain();
+  env.drain(kHeldDrainLimit);
 
   answers.check(what);
   expect_rejected(env, rejected_before, answers, what);
@@ -439,7 +443,7 @@ bool held_request_answers(uint64_t seed, bool forward) {
   expect_state(env, 71, stalled, LineState::S, "reader of the held Write");
   expect_memory(env, owned, "block of the held forward answers");
   expect_memory(env, stalled, "block of the held Write");
-  return finish_race(env, Covers(), what);
+  return finish_race(env, Covers(), what, kHeldDrainLimit);
 }
 
 // Region victim: the owner's WbData and InvAck for a block whose BackInv is still paced, held at response in
@@ -491,7 +495,7 @@ bool held_region_answers(uint64_t seed) {
     answers.send(OP_INVACK, owner, first_backinv.tracker, first_backinv.gen, first_backinv.addr, block_bit(target), bit);
   };
   env.caches[90]->load(env.address(set, 0x200, 0), 2);
-  env.drain(20000);
+  env.drain(kHeldDrainLimit);
 
   std::printf("  %d BackInvs to the owner\n", backinvs);
   if (backinvs != static_cast<int>(blocks.size())) env.fail("expected one BackInv per block of the region victim");
@@ -501,8 +505,9 @@ bool held_region_answers(uint64_t seed) {
     expect_state(env, owner, addr, LineState::I, "owner after its region eviction");
     expect_memory(env, addr, "region victim with held answers");
   }
-  reload(env, 101, target);
-  return finish_race(env, Covers(), what, 20000);
+  env.caches[101]->load(target);
+  env.drain(kHeldDrainLimit);
+  return finish_race(env, Covers(), what, kHeldDrainLimit);
 }
 
 }  // namespace
