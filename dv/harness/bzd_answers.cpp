@@ -475,6 +475,9 @@ bool held_region_answers(uint64_t seed) {
   int backinvs = 0;
   Message first_backinv;
   Addr target = 0;
+  uint64_t target_snoop = 0;
+  uint64_t legal_arrived = 0;
+  bool legal_accepted = false;
   answers.on_snoop = [&](const Message& msg) {
     if (msg.opcode != OP_BACKINV || msg.dst != owner || group_base(msg.addr) != group_base(blocks[0])) return;
     if (++backinvs == 1) {
@@ -482,9 +485,17 @@ bool held_region_answers(uint64_t seed) {
       target = (msg.mask & block_bit(blocks[0])) ? blocks[1] : blocks[0];
       answers.stall_llc();
     }
-    if (backinvs > 1 && (msg.mask & block_bit(target))) answers.release_llc();
+    if (backinvs > 1 && (msg.mask & block_bit(target))) {
+      target_snoop = env.cycle();
+      answers.release_llc();
+    }
   };
   answers.on_response = [&](const Message& msg, bool accepted) {
+    // The owner's own InvAck for the first block waits behind that block's WbData, across the next BackInv
+    if (backinvs && !legal_arrived && msg.opcode == OP_INVACK && msg.src == owner && msg.mask == first_backinv.mask) {
+      legal_arrived = env.cycle();
+      legal_accepted = accepted;
+    }
     if (answers.stalled_data || !backinvs || msg.opcode != OP_WBDATA || msg.src != owner || !accepted ||
         !(first_backinv.mask & block_bit(msg.addr))) {
       return;
@@ -500,6 +511,14 @@ bool held_region_answers(uint64_t seed) {
   std::printf("  %d BackInvs to the owner\n", backinvs);
   if (backinvs != static_cast<int>(blocks.size())) env.fail("expected one BackInv per block of the region victim");
   answers.check(what);
+  std::printf("  owner's InvAck for the first block: last flit in cycle %llu, %s by the model, held behind the "
+              "data since cycle %llu across the BackInv of another block in cycle %llu\n",
+              (unsigned long long)legal_arrived, legal_accepted ? "accepted" : "rejected",
+              (unsigned long long)answers.stalled_data, (unsigned long long)target_snoop);
+  if (!legal_accepted || legal_arrived <= answers.stalled_data || legal_arrived >= target_snoop) {
+    env.fail(std::string(what) + ": the owner's InvAck for the first block was not held across another BackInv and "
+             "accepted");
+  }
   expect_rejected(env, rejected_before, answers, what);
   for (Addr addr : blocks) {
     expect_state(env, owner, addr, LineState::I, "owner after its region eviction");
@@ -507,6 +526,38 @@ bool held_region_answers(uint64_t seed) {
   }
   env.caches[101]->load(target);
   env.drain(kHeldDrainLimit);
+  return finish_race(env, Covers(), what, kHeldDrainLimit);
+}
+
+// Block victim: an InvAck from the owner after its BackInv has left, but with a zero mask, does not echo the mask
+bool zero_mask_invack(uint64_t seed) {
+  const char* what = "zero-mask InvAck to a block victim's BackInv";
+  std::printf("-- %s\n", what);
+  Env env(race_knobs(), seed, "zero_mask_invack");
+  if (!start_race(env)) return false;
+  int set = 180;
+  int owner = 9;
+  Addr block = env.address(set, 0x69, 2);
+  make_block_owner(env, owner, 8, block);
+  lock_free_ways(env, set, 40, 0x100);
+  clear_log(env);
+  uint32_t rejected_before = env.read_reg(BZD_CNT_REJECT_OFFSET);
+
+  HeldAnswers answers(env);
+  int backinvs = 0;
+  answers.on_snoop = [&](const Message& msg) {
+    if (msg.opcode != OP_BACKINV || msg.dst != owner || msg.addr != block) return;
+    if (++backinvs > 1) return;
+    answers.send(OP_INVACK, owner, msg.tracker, msg.gen, msg.addr, 0, -1);
+  };
+  env.caches[90]->load(env.address(set, 0x200, 0), 2);
+  env.drain(kHeldDrainLimit);
+
+  std::printf("  %d BackInvs to the owner\n", backinvs);
+  if (backinvs != 1) env.fail("expected one BackInv to the owner of the block victim");
+  expect_rejected(env, rejected_before, answers, what);
+  expect_state(env, owner, block, LineState::I, "owner after its block eviction");
+  expect_memory(env, block, "block victim");
   return finish_race(env, Covers(), what, kHeldDrainLimit);
 }
 
@@ -519,6 +570,7 @@ std::vector<RaceTest> answer_tests() {
        [](uint64_t seed) {
          return held_request_answers(seed, false) & held_request_answers(seed, true) & held_region_answers(seed);
        }},
+      {"zero_mask_invack", zero_mask_invack},
   };
 }
 

@@ -1193,7 +1193,7 @@ const std::map<std::string, std::vector<std::string>>& groups() {
       {"early_invack", {"race_early_invack"}},
       {"throughput", {"throughput"}},
       {"modes", {"mode_registers", "mode_reset", "mode_flush_paced", "mode_traffic"}},
-      {"errors", {"error_log", "early_answers", "held_answers"}},
+      {"errors", {"error_log", "early_answers", "held_answers", "zero_mask_invack"}},
       {"suite", {"random", "same_set", "same_block", "retry_full", "compack_first", "hostile_puts",
                  "duplicate_acks"}},
       {"quiet", {"random_quiet"}},
