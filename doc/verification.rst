@@ -493,7 +493,9 @@ top_errors             1          error log one event at a time (reserved opcode
                                   and InvAck for a block whose BackInv is still
                                   paced, taken by response in before their snoop
                                   and held there behind a Write at a stopped LLC
-                                  port until it has left (``held_answers``)
+                                  port until it has left (``held_answers``); a
+                                  zero-mask InvAck to a block victim's BackInv
+                                  (``zero_mask_invack``)
 top_suite_r1           1 2        ``random`` and the ``directed`` cases in plain   passes     
                                   sparse mode (MODE 0x20), set through the mode
                                   sequence after reset
@@ -602,12 +604,25 @@ has not yet left:
 
 The port is released only after each of those snoops has left. The case is
 reached only when each answer's last flit came after the held data and
-before its snoop, and the snoop before the release. Each answer must be
+before its snoop, and the snoop before the release. The region victim's case
+also requires the owner's own InvAck for the first block, which waits behind
+that block's WbData while the BackInv of another block leaves, to be accepted. Each answer must be
 rejected as not expected: CNT_REJECT rises by the number of answers, ERR_INFO
 holds type 6 with the source and address of the first of them, ERR_COUNT
 equals that number, and IRQ_STATUS bit 0 and ``irq`` are set. The real
 answers that follow are accepted, the grants and the writebacks complete, and
 the run ends with the counters, the log and IRQ_STATUS equal to the model's.
+
+``zero_mask_invack`` evicts a block entry EM whose owner holds the block dirty
+and, in the cycle after the BackInv leaves, answers it from the owner with an
+InvAck whose mask is 0. It must be rejected as type 6 because it does not echo
+the mask, and the owner's WbData and InvAck that follow must complete the
+eviction with the block written to the LLC.
+
+Held answers are not sent for a block victim or a recovery, and no answer is
+timed to arrive in the very cycle of its snoop or in the cycle after it while
+held, because the cycle in which a snoop waiting for a credit leaves is not
+given by the specification.
 
 Reset tests
 -----------
