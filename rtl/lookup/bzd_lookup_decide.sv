@@ -58,6 +58,7 @@ module bzd_lookup_decide
   logic hit_recover;
   logic [NUM_WAYS-1:0] ahead_locks;
   logic conflict;
+  logic alloc_slot;
   bzd_wait_t conflict_cond;
   logic need_new;
   logic empties_hit;
@@ -135,27 +136,21 @@ module bzd_lookup_decide
   assign conflict = s4.conflict.hit || hit_alloc_req || hit_alloc_evict || hit_recover || hit_park
       || hit_fold;
 
+  // Pick the tracker of the decision in S5 that the request waits on. Only a WAIT_TRACKER wait
+  // reads the tracker and generation, so the other waits carry the slot's values unread.
+  assign alloc_slot = !hit_alloc_req && hit_alloc_evict;
+
   always_comb begin
-    conflict_cond = '0;
-    conflict_cond.set = s4.key.set;
+    conflict_cond.kind = WAIT_NONE;
+    conflict_cond.tid  = alloc_tid[alloc_slot];
+    conflict_cond.gen  = alloc_gen[alloc_slot];
+    conflict_cond.set  = s4.key.set;
     if (s4.conflict.hit) begin
       conflict_cond = s4.conflict.cond;
-    end else if (hit_alloc_req) begin
+    end else if (hit_alloc_req || hit_alloc_evict || hit_recover) begin
       conflict_cond.kind = WAIT_TRACKER;
-      conflict_cond.tid  = alloc_tid[0];
-      conflict_cond.gen  = alloc_gen[0];
-    end else if (hit_alloc_evict) begin
-      conflict_cond.kind = WAIT_TRACKER;
-      conflict_cond.tid  = alloc_tid[1];
-      conflict_cond.gen  = alloc_gen[1];
-    end else if (hit_recover) begin
-      conflict_cond.kind = WAIT_TRACKER;
-      conflict_cond.tid  = alloc_tid[0];
-      conflict_cond.gen  = alloc_gen[0];
     end else if (hit_park) begin
       conflict_cond = s5.park_cond;
-    end else begin
-      conflict_cond.kind = WAIT_NONE;
     end
   end
 
@@ -255,29 +250,23 @@ module bzd_lookup_decide
   assign park = s4.valid && (conflict || no_way || short || recover_need);
 
   always_comb begin
-    park_cond = '0;
-    park_cond.set = s4.key.set;
+    park_cond.kind = WAIT_FREE;
+    park_cond.tid  = alloc_tid[0];
+    park_cond.gen  = alloc_gen[0];
+    park_cond.set  = s4.key.set;
     if (conflict) begin
       park_cond = conflict_cond;
     end else if (in_recovery) begin
       park_cond.kind = WAIT_TRACKER;
-      park_cond.tid  = alloc_tid[0];
-      park_cond.gen  = alloc_gen[0];
     end else if (recover_need) begin
       park_cond.kind = WAIT_NONE;
     end else if (no_way) begin
       park_cond.kind = WAIT_SET;
-    end else begin
-      park_cond.kind = WAIT_FREE;
     end
 
     // Short of a recovery tracker, wait for free trackers even beside a lock, so that the
     // retry brings two credits
-    if (recover_short) begin
-      park_cond = '0;
-      park_cond.set  = s4.key.set;
-      park_cond.kind = WAIT_FREE;
-    end
+    if (recover_short) park_cond.kind = WAIT_FREE;
   end
 
   // New entries
