@@ -1,31 +1,30 @@
 # Mutant runs
 
 MUTANT_UNITS ?=
-MUTANT_JOBS ?= 1
-MUTANT_LINT_JOBS ?= 4
+MUTANT_DIR = $(abspath $(BUILD))/mutants
 
 # Units whose rows CI runs, each added once its own tests pass
 MUTANT_CI_UNITS := ingress dirarray lookup tracker protocol evict csr
-MUTANT_CI_JOBS ?= $(shell nproc)
 
-mutant_units = $(addprefix --unit ,$(MUTANT_UNITS))
-
-# Run every row, or the rows of MUTANT_UNITS, and compare with the table
-mutants:
-	@dv/mutants/run --jobs $(MUTANT_JOBS) $(mutant_units)
-
-# Run the rows of the CI units after make test, one row per core, judging each test unmutated
-# from the results that make test left. Each copy builds on one job, so a build may take longer
-# than the time-out of a normal test build; MUTANT_BUILD_TIMEOUT replaces it.
+# A copy builds on one job while other rows run beside it, so its builds get a longer time-out
 MUTANT_BUILD_TIMEOUT ?= 3600
 
+mutant_run = MUTANT_DIR=$(MUTANT_DIR) TEST_TIMEOUT=$(MUTANT_BUILD_TIMEOUT) dv/mutants/run
+mutant_units = $(addprefix --unit ,$(1))
+mutant_results = $(foreach test,$(shell dv/mutants/run --list-tests $(1)),\
+  $(TEST_DIR)/$(test)/sim/results $(TEST_DIR)/$(test)/verilator/results)
+
+# Run the rows of MUTANT_UNITS, or every row, after running their tests unmutated
+mutants:
+	@$(MAKE) --no-print-directory -k $(call mutant_results,$(call mutant_units,$(MUTANT_UNITS))) || true
+	@$(mutant_run) --jobs $(JOBS) --test-results $(TEST_DIR) $(call mutant_units,$(MUTANT_UNITS))
+
+# Run the rows of the CI units after make test, which left the unmutated results of their tests
 mutants-ci:
-	@MUTANT_MAKE_JOBS=1 BUILD_JOBS=1 TEST_TIMEOUT=$(MUTANT_BUILD_TIMEOUT) \
-	  dv/mutants/run --jobs $(MUTANT_CI_JOBS) --test-results $(TEST_DIR) \
-	  $(addprefix --unit ,$(MUTANT_CI_UNITS))
+	@$(mutant_run) --jobs $(JOBS) --test-results $(TEST_DIR) $(call mutant_units,$(MUTANT_CI_UNITS))
 
 # Apply and lint every row without running its test
 mutants-check:
-	@dv/mutants/run --check --jobs $(MUTANT_LINT_JOBS) $(mutant_units)
+	@$(mutant_run) --check --jobs $(JOBS) $(call mutant_units,$(MUTANT_UNITS))
 
 .PHONY: mutants mutants-ci mutants-check
