@@ -549,9 +549,6 @@ tracker_fields         1          acknowledgement fields that a tracker must    
                                   ignore (unused masks)
 ====================== ========== ================================================ ===========
 
-dv/known_issues.txt lists the mutant ``m12`` (see the mutants document), which
-no test can catch.
-
 The six mode suites at two seeds add about ten minutes of CPU time to
 ``make test``, about two minutes on 8 cores.
 

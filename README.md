@@ -113,10 +113,6 @@ request over the window. Layout (`make pnr`) has not been run.
 
 ## Known issues
 
-- The mutant `m12` survives: it changes only the tracker and generation
-  recorded for a park that waits on nothing, which no port shows. No
-  equivalence proof has finished, and both waivers of the mutant table are
-  taken (doc/mutants.rst).
 - A Put waits behind a GetS, GetM or Upgrade that request in holds for a
   tracker credit, so its first flit can come later than 8 cycles while every
   tracker is in use (design review C7).
