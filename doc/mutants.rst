@@ -4,7 +4,7 @@ Mutants
 The mutant table, ``dv/mutants/mutants.tsv``, holds one-line faults in the RTL,
 each with the test that should catch it. These faults are deliberate test
 bugs. ``dv/mutants/run`` applies each row to its own copy of the tree in
-``build/mutants/ID/`` and runs the row's test there, so no fault is ever
+``$(BUILD)/mutants/ID/`` and runs the row's test there, so no fault is ever
 written into ``rtl/`` or built into the product as a switch. A fault that its
 test does not catch shows a gap in the tests.
 
@@ -16,71 +16,81 @@ You run the mutants from the repository root.
 ============================================  ===================================================
 Command                                       What it does
 ============================================  ===================================================
-``make mutants``                              runs every row and compares the results with the
-                                              status column
-``make mutants MUTANT_UNITS="tracker csr"``   runs the rows of the named units only
-``make mutants-ci``                           runs the rows of the CI units after ``make test``,
-                                              one row per core
+``make mutants``                              runs the named tests unmutated, then every row,
+                                              and compares the results with the status column
+``make mutants MUTANT_UNITS="tracker csr"``   the same for the rows of the named units only
+``make mutants-ci``                           runs the rows of the CI units against the results
+                                              that ``make test`` left in the same build folder
 ``make mutants-check``                        applies and lints every row without running a test
-``dv/mutants/run m07 m12``                    runs the named rows
+``dv/mutants/run m07 m36``                    runs the named rows
 ``dv/mutants/run --summary``                  prints the last results against the table again
 ``dv/mutants/run --record``                   writes the last results into the status column
 ============================================  ===================================================
 
-=========================  ==========  ============================================================
-Variable                   Default     Meaning
-=========================  ==========  ============================================================
-``MUTANT_JOBS``            1           rows run at once by ``make mutants``
-``MUTANT_CI_JOBS``         ``nproc``   rows run at once by ``make mutants-ci``
-``MUTANT_LINT_JOBS``       4           rows linted at once by ``make mutants-check``
-``MUTANT_MAKE_JOBS``       2           ``-j`` of the test's make in each copy (1 in CI)
-``BUILD_JOBS``             1           build jobs of each simulation build in a copy
-``MUTANT_TIMEOUT``         7200        seconds of wall-clock time for the test of one row
-``MUTANT_KEEP_BUILDS``     0           1 keeps the compiled simulations of finished rows
-``TEST_TIMEOUT``           1800        seconds for each build and each seed, as for ``make test``
-``MUTANT_BUILD_TIMEOUT``   3600        ``TEST_TIMEOUT`` of the single-job copies of ``make mutants-ci``
-=========================  ==========  ============================================================
+=========================  ====================  ==============================================================
+Variable                   Default               Meaning
+=========================  ====================  ==============================================================
+``JOBS``                   ``nproc``             rows run at once, each with one make job and one build job
+``MUTANT_TIMEOUT``         7200                  seconds of wall-clock time for one row
+``MUTANT_BUILD_TIMEOUT``   3600                  ``TEST_TIMEOUT`` of the copies, for each build and each seed
+``MUTANT_KEEP_BUILDS``     0                     1 keeps the compiled simulations of finished rows
+``MUTANT_DIR``             ``$(BUILD)/mutants``  copies, logs and the compiler cache
+=========================  ====================  ==============================================================
 
-For one row, the runner copies the tracked and untracked files of the working
-tree, without ignored files, to ``build/mutants/ID/``. It finds the row's old
-text in the copy, at the recorded line or else at the nearest line with the
-same text, and replaces that line with the new text. It then lints the copy
-with Verilator and runs every seed of the test under the simulator. Only when
-all of them pass does it run the seeds under Verilator as well. The first seed
-that fails stops the row, since one failing seed under either simulator kills
-it. A seed counts as failing only when the test reported the failure
-(``TEST FAILED`` or a failed assertion), so a copy that the simulator cannot
-compile is never taken for a caught fault. The runner then deletes the
-compiled simulations and keeps the logs.
+For one row, ``dv/mutants/run`` copies the tracked and untracked files of the
+working tree, without ignored files, to ``MUTANT_DIR/ID/``. It finds the row's
+old text in the copy, at the recorded line or else at the nearest line with the
+same text, and replaces that line with the new text. It then calls make in the
+copy for the simulator's results of the row's test, and for Verilator's results
+only when every seed passed under the simulator. It reads make's output as it
+comes. The first seed that fails with the test's own verdict (``TEST FAILED``
+or a failed assertion) kills the row and stops make, since one failing seed
+under either simulator is enough. The seeds of a test that the row's test only
+builds on, such as ``top_random`` for ``top_registers``, neither kill nor fail
+the row. Any other line in make's output, a results file that is missing or
+does not match make's output, or a make that stops with an error fails the
+row. The runner then deletes the compiled simulations and keeps the logs.
 
-Before any row, each test that the rows name is judged unmutated. ``make
-mutants`` runs it in ``build/mutants/baseline-TEST/``. ``make mutants-ci``
-reads the results that ``make test`` left in ``build/test/`` instead, and runs
-a test itself only when those results are missing. A test that fails unmutated
-would kill every mutant, so its rows are reported as untested.
+The copies share one compiler cache (ccache, through Verilator's ``OBJCACHE``)
+in ``MUTANT_DIR/ccache``, with paths taken relative to ``MUTANT_DIR``. Every
+copy differs from the tree in one line of the design, so a build in a copy
+compiles again only the objects whose generated code that line changed, and
+takes the harness and the testbench classes from the cache. Only the row's
+own test and the test it builds on are built in a copy. The rows of top-level
+tests start first because they take longest, and all but the first of them
+wait until that first row has built the harness, so that they find it in the
+cache. A later run in the same build folder starts with a warm cache.
+
+Before any row, each named test is judged unmutated from the results in
+``$(BUILD)/test/``. ``make mutants`` runs those tests there first, and ``make
+mutants-ci`` reads what ``make test`` left. A test whose results are missing,
+cannot be read or hold a failing seed would kill every mutant, so its rows are
+reported as untested, which fails the run.
 
 =============  ==============================================================================
 Result         Meaning
 =============  ==============================================================================
-killed         a seed failed under either simulator. A stop by the testbench's cycle
-               watchdog is a kill.
+killed         a seed of the row's test failed with the test's own verdict under either
+               simulator. A stop by the testbench's cycle watchdog is a kill.
 survived       every seed passed under both simulators
-timeout        a build or seed ran past ``TEST_TIMEOUT``, or the row ran past
+timeout        a build or seed ran past ``MUTANT_BUILD_TIMEOUT``, or the row ran past
                ``MUTANT_TIMEOUT``. This is not a kill.
-no-build       the lint or a build of the test failed. This is not a kill, and the row
-               leaves the table.
-error          a seed stopped without a test verdict, for example in a crash
+no-build       a build of the test failed, or a seed found no simulation. This is not a
+               kill, and the row leaves the table.
+error          a seed stopped without a test verdict, for example in a crash or a compile
+               error of the simulator, or make's output could not be read
 line-gone      the old text is no longer in the file, and the row leaves the table
-untested       the test fails without the mutant
+untested       the test fails without the mutant, or its results are missing
 =============  ==============================================================================
 
-Both targets print each result as it arrives, then one line per row with its
-status, its time and its new result, the totals, and ``MUTANTS PASSED`` or
-``MUTANTS FAILED``. They fail when a row survives (a row that was killed
-before is named as such), or when a row is untested, no-build, timeout, error,
-line-gone or was not run. Rows whose status is equivalent or waived are not
-run. Each row keeps its logs in ``build/mutants/`` (``ID.log``,
-``ID.lint.log`` and the test logs under ``ID/build/test/``).
+Both targets print each row as it starts and its result as it arrives, then
+one line per row with its status, its time and its new result, the totals, and
+``MUTANTS PASSED`` or ``MUTANTS FAILED``. They fail when a row survives (a row
+that was killed before is named as such), or when a row is untested, no-build,
+timeout, error, line-gone or was not run. A survivor listed as ``mutant-ID`` in
+``dv/known_issues.txt`` is reported as a known issue instead. Rows whose status
+is equivalent or waived are not run. Each row keeps its log of make's output in
+``MUTANT_DIR/ID.log`` and the test logs under ``MUTANT_DIR/ID/build/test/``.
 
 In CI
 -----
@@ -89,19 +99,39 @@ In CI
 test``. It takes the rows of the units in ``MUTANT_CI_UNITS`` in
 ``dv/mutants/mutants.mk``. A unit is added there in the change in which its
 own tests first pass, and every unit is listed today.
-Rows run one per core with one make job and one build job each, the rows of
-top-level tests first because their builds take longest.
 
-The rows were run as ``make mutants-ci`` runs them, with every unit, one make
-job and one build job per row, and the unmutated results of the named tests
-taken from earlier runs instead of ``make test``. With two rows at once on a
-machine shared with other work, they took 931 s of row time and 521 s of
-wall-clock time. The longest row was ``m12`` (285 s), a survivor that runs
-both simulators, and a killed row took 11 to 97 s. On 8 cores with the machine
-free, ``make mutants-ci`` was estimated at about 5 minutes. Its first run in
-CI, on 8 cores after ``make test`` and the proofs, took 766 s of wall-clock
-time, bounded by the survivor ``m12`` (685 s), which is within the 20 minutes
-that the CI budget leaves for the mutants.
+Rows run ``JOBS`` at once, with one make job and one build job each. The
+old runner linted every copy with Verilator before its test, ran every seed of
+``top_random`` ahead of the other top-level tests and compiled the harness in
+every copy.
+
+The two runners were timed on the same seven rows (``m06``, ``m13``, ``m17``,
+``m21``, ``m30``, ``m33`` and ``m36``), two rows at once each, started together
+on the same sources on a machine shared with other work (load average 27 to 33
+on 8 cores). Both skipped the unmutated judgement for this timing run only,
+because the Verilator results of ``make test`` were still building. Every row
+was killed by both.
+
+=========  ===========  ================  ===============================
+Runner     Wall clock   Row time          Longest row
+=========  ===========  ================  ===============================
+old        754 s        1,411 s           ``m30``, 371 s
+new        180 s        322 s             ``m30``, 157 s (cold cache)
+=========  ===========  ================  ===============================
+
+The new runner finished first, so the old one ran its last rows on a lighter
+machine. A killed row of ``lookup_unit`` took 3 to 59 s with the new runner
+and 101 to 192 s with the old one, most of the difference being the lint.
+``m36`` took 20 s after ``m30`` had built the harness, against 287 s.
+
+``make mutants-ci JOBS=2`` was then run on these sources after the tests it
+names, with the compiler cache partly warm from a run stopped earlier. It took
+214 s of wall-clock time and 423 s of row time. Twenty-three rows were killed,
+every one by the first seed under the simulator, in 2 to 78 s, and the two
+waived rows were not run. The five tracker rows were reported untested,
+because the Verilator builds of ``tracker_unit`` and ``tracker_fields`` had not
+been run in that build folder, so that run failed. The tracker rows were
+killed in the timing run above (``m17``, ``m21``) and in earlier runs.
 
 Second draw
 -----------
@@ -117,6 +147,23 @@ with the harness's home id no region holds block 0 of its 16-block group, and
 first error of the log only when exactly one error was logged, and
 ``top_errors`` kills it. That run of every row took 2,460 s of row time and
 766 s of wall-clock time with 8 rows at once.
+
+Third draw
+----------
+
+``m12`` changed only the tracker and generation recorded for a park that
+waits on nothing (``WAIT_NONE``), which is ready at once. Those fields are read
+for a ``WAIT_TRACKER`` wait alone, in the retry queue, its checkers, the
+tracker checker and both unit reference models, and the retry queue reports a
+ready entry with its own empty wait. The decision therefore no longer zeroes
+them: the conflict and park conditions take the tracker and generation of the
+allocation slot for every kind of wait. The line of ``m12`` is gone, and the
+row left the table. ``dv/mutants/draw --seed brazos-dir-mutants-3 --fill 30``
+then added ``m36``, a control row of the register block.
+
+``m36`` sets the top bit of the error-log count sum, so the count saturates at
+the first logged error. ``top_random`` kills it under the simulator with the
+register block checker's ``a_overflow_count`` assertion.
 
 The table
 ---------
@@ -283,11 +330,9 @@ m18    waived               Only the reset value of the GrantM core register
 m23    waived               Only the reset value of the LLC arbiter's hold flag
                             changes, and every LLC source is empty in the first
                             cycle after reset.
-m12    survivor             Only the tracker and generation of a ``WAIT_NONE`` park
-                            condition change, and nothing reads them. No eqy or mcy
-                            proof exists yet. The row is listed in
-                            ``dv/known_issues.txt`` as ``mutant-m12``, so
-                            ``make mutants-ci`` reports it and does not fail on it.
+m12    line removed         Only the tracker and generation of a ``WAIT_NONE`` park
+                            changed, and nothing reads them. The decision no longer
+                            records them (see the third draw).
 =====  ===================  =========================================================
 
 An eqy proof of ``m18`` was tried on the follow-up module behind a wrapper that
@@ -309,7 +354,7 @@ m08    dirarray  datapath  eq-to-ne      removed           line gone
 m09    lookup    datapath  invert-if     killed           lookup_unit
 m10    lookup    control   stuck-valid   killed           lookup_unit
 m11    lookup    datapath  const-flip    killed           lookup_unit
-m12    lookup    control   const-flip    survived         none (known issue)
+m12    lookup    control   const-flip    removed          line gone
 m13    lookup    control   const-flip    killed           lookup_unit
 m14    lookup    datapath  next-enum     killed           lookup_unit
 m15    lookup    control   const-flip    killed           lookup_unit
@@ -333,10 +378,8 @@ m32    dirarray  datapath  const-flip    killed           lookup_unit
 m33    lookup    control   invert-if     killed           lookup_unit
 m34    evict     datapath  off-by-one    killed           top_races16
 m35    csr       datapath  invert-if     killed           top_errors
+m36    csr       control   const-flip    killed           top_random
 =====  ========  ========  ============  ===============  =======================
-
-``make mutants-ci`` itself was not run after ``make test`` on 8 cores, so its
-time above is an estimate from these row times.
 
 The table was run once more on the sources of commit ``249bbb6``, after later
 design changes had been merged, with one of the two identical definitions of
