@@ -35,8 +35,9 @@ Unit          Ports
 ============= ======================================================================
 bzd_ingress   home_id, req_in_valid/ready/head/tail/flit, rsp_in_valid/ready/head/
               tail/flit, ctl (bzd_ctl_if.user), req (bzd_req_if.ingress),
-              ack (bzd_ack_if.ingress), buf_if (bzd_buf_if.ingress),
-              err (bzd_msg_if.source), ev (bzd_event_if.source)
+              ack (bzd_ack_if.ingress), sent (bzd_sent_if.ingress),
+              buf_if (bzd_buf_if.ingress), err (bzd_msg_if.source),
+              ev (bzd_event_if.source)
 bzd_dirarray  ctl (bzd_ctl_if.array), arr (bzd_array_if.array),
               ev (bzd_event_if.source)
 bzd_lookup    home_id, ctl (bzd_ctl_if.user), req (bzd_req_if.lookup),
@@ -88,6 +89,9 @@ arr.wr_*           S5      The decision's write record (set, ways, full new entr
 arr.wb_free        live    Free write-buffer slots at the start of the cycle. The slots
                            are shared by the four banks, so every bank reports the same
                            count.
+arr.log_*          S4      The key of the way that the array's ECC record names
+                           (``log_key_lost``, ``log_region``, ``log_tag``), and the
+                           address field that the lookup returns for it (``log_addr``).
 srch.srch_*        S1      Block address, set, and the retry entry of a retried lookup.
 srch results       S3      Locks and older retry entries as of the S2 cycle, so including
                            every allocation and park captured by the end of the S1 cycle.
@@ -174,7 +178,9 @@ already. A follow-up ReadSend for a block is sent after the acknowledgements of
 snoops to cores that received their data through an earlier ReadSend, which
 left the decision queue after every earlier Write of that block. WbData and
 FwdData Writes are sent before the acknowledgement that follows them is passed
-to the tracker, so a tracker never retires with its Write still queued.
+to the tracker, so a tracker never retires with its Write still queued. Only
+data that the tracker accepted queues a Write, and only those Writes hold the
+acknowledgements behind them.
 
 Decision trace
 --------------
