@@ -34,7 +34,7 @@ Variable                   Default               Meaning
 ``MUTANT_TIMEOUT``         7200                  seconds of wall-clock time for one row
 ``MUTANT_BUILD_TIMEOUT``   3600                  ``TEST_TIMEOUT`` of the copies, for each build and each seed
 ``MUTANT_KEEP_BUILDS``     0                     1 keeps the compiled simulations of finished rows
-``MUTANT_DIR``             ``$(BUILD)/mutants``  copies, logs and the compiler cache
+``MUTANT_DIR``             ``$(BUILD)/mutants``  copies and logs
 =========================  ====================  ==============================================================
 
 For one row, ``dv/mutants/run`` copies the tracked and untracked files of the
@@ -51,8 +51,8 @@ the row. Any other line in make's output, a results file that is missing or
 does not match make's output, or a make that stops with an error fails the
 row. The runner then deletes the compiled simulations and keeps the logs.
 
-The copies share one compiler cache (ccache, through Verilator's ``OBJCACHE``)
-in ``MUTANT_DIR/ccache``, with paths taken relative to ``MUTANT_DIR``. Every
+The copies share the compiler cache that ``make test`` fills (ccache, through
+Verilator's ``OBJCACHE``), with paths taken relative to ``MUTANT_DIR``. Every
 copy differs from the tree in one line of the design, so a build in a copy
 compiles again only the objects whose generated code that line changed, and
 takes the harness and the testbench classes from the cache. Only the row's
