@@ -666,8 +666,7 @@ tracker_fields         1          acknowledgement fields that a tracker must    
                                   ignore (unused masks)
 ====================== ========== ================================================ ===========
 
-dv/known_issues.txt lists the mutant ``m12`` (see the mutants document), which
-no test can catch. It also lists ``top_errors``, because the design accepts an
+dv/known_issues.txt lists ``top_errors``, because the design accepts an
 answer that response in took before its snoop left when the answer is screened
 after that, and ``top_ecc`` and ``top_ecc_recovery``, because the design does
 not yet fill the way, region and address fields of ECC records.
