@@ -40,11 +40,12 @@ Variable                   Default               Meaning
 For one row, ``dv/mutants/run`` copies the tracked and untracked files of the
 working tree, without ignored files, to ``MUTANT_DIR/ID/``. It finds the row's
 old text in the copy, at the recorded line or else at the nearest line with the
-same text, and replaces that line with the new text. It then calls make in the
-copy for the simulator's results of the row's test, and for Verilator's results
-only when every seed passed under the simulator. It reads make's output as it
-comes. The first seed that fails with the test's own verdict (``TEST FAILED``
-or a failed assertion) kills the row and stops make, since one failing seed
+same text, and replaces that line with the new text. It then calls make once
+in the copy for the simulator's and Verilator's results of the row's test.
+Make runs the simulator first, and the runner stops make before Verilator
+starts when a seed has already failed. It reads make's output as it comes.
+The first seed that fails with the test's own verdict (``TEST FAILED`` or a
+failed assertion) kills the row and stops make, since one failing seed
 under either simulator is enough. The seeds of a test that the row's test only
 builds on, such as ``top_random`` for ``top_registers``, neither kill nor fail
 the row. Any other line in make's output, a results file that is missing or
@@ -86,10 +87,11 @@ untested       the test fails without the mutant, or its results are missing
 Both targets print each row as it starts and its result as it arrives, then
 one line per row with its status, its time and its new result, the totals, and
 ``MUTANTS PASSED`` or ``MUTANTS FAILED``. They fail when a row survives (a row
-that was killed before is named as such), or when a row is untested, no-build,
-timeout, error, line-gone or was not run. A survivor listed as ``mutant-ID`` in
-``dv/known_issues.txt`` is reported as a known issue instead. Rows whose status
-is equivalent or waived are not run. Each row keeps its log of make's output in
+that was killed before is named as such), when a row is untested, no-build,
+timeout, error, line-gone or was not run, or when more than two of the selected
+rows are waived. A survivor listed as ``mutant-ID`` in ``dv/known_issues.txt``
+is reported as a known issue instead. Rows whose status is equivalent or
+waived are not run. Each row keeps its log of make's output in
 ``MUTANT_DIR/ID.log`` and the test logs under ``MUTANT_DIR/ID/build/test/``.
 
 In CI
