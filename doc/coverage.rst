@@ -42,8 +42,11 @@ build/coverage/merged.dat``.
 
 The target fails when any of the following holds:
 
-* a listed run fails or has no result,
-* a passing run left no counts, or an empty data file,
+* a listed run fails or has no result, or its results hold a line that cannot
+  be read,
+* a passing run left no counts, an empty data file or no log, or its log holds
+  a cover point line that cannot be parsed,
+* the merge tool is missing,
 * the merge fails or its output cannot be parsed,
 * an exclusion no longer matches the line it names,
 * line or branch coverage of the whole design is below 90%,
