@@ -586,7 +586,7 @@ top_modes              1 2        register sequence: MODE write in the first    
                                   with 1% hostile messages, requests held at
                                   request in across each switch and re-sent to the
                                   stand-in home (R11)
-top_errors             1          error log one event at a time (reserved opcode,  known issue
+top_errors             1          error log one event at a time (reserved opcode,  passes     
                                   wrong class, misrouted, out-of-range requester,
                                   unexpected ack, stale Put and Upgrade, response
                                   in drops, refused MODE write) with type, source,
@@ -649,12 +649,12 @@ top_compress           1          32,768 private blocks in whole regions at     
 top_registers          1          response-in framing and rejected responses,      passes
                                   register map, unmapped reads, refused MODE
                                   writes only when refused
-top_ecc                1          single-bit and one-copy key errors corrected,    known issue
+top_ecc                1          single-bit and one-copy key errors corrected,    passes     
                                   counted and written back, a lost body in an
                                   invalid way, the fields of corrected records in
                                   plain and hashed modes and in a flush step (see
                                   ECC tests)
-top_ecc_recovery       1          lost keys, lost bodies of block and region       known issue
+top_ecc_recovery       1          lost keys, lost bodies of block and region       passes     
                                   entries, the full dirty 16-block region (R7),
                                   several lost ways of one set, a locked entry,
                                   recovery beside a grant in flight (D4), a PutM
@@ -665,11 +665,6 @@ top_ecc_random         1 2        the traffic of ``top_random`` with errors of  
 tracker_fields         1          acknowledgement fields that a tracker must       passes
                                   ignore (unused masks)
 ====================== ========== ================================================ ===========
-
-dv/known_issues.txt lists ``top_errors``, because the design accepts an
-answer that response in took before its snoop left when the answer is screened
-after that, and ``top_ecc`` and ``top_ecc_recovery``, because the design does
-not yet fill the way, region and address fields of ECC records.
 
 The six mode suites at two seeds add about ten minutes of CPU time to
 ``make test``, about two minutes on 8 cores.
