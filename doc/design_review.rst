@@ -707,8 +707,15 @@ findings and what was built for each are below.
      - The planned top-level test held the queue by means that do not hold it
        and checked rejection only, so the faults above would pass it.
      - major
-     - The unit testbench and the checkers above cover the rule. A top-level
-       case in ``top_errors`` that holds answers behind a stalled Write across
-       the cycle their snoop leaves, and a planted fault that shifts the
-       compare by one cycle, are not built yet.
-     - Not yet covered at the top level
+     - ``held_answers`` in ``top_errors`` stops the LLC port so that answers
+       taken before their snoop wait at response in behind a Write, releases
+       it after the snoop has left, and expects the rejection, the counter,
+       the log record and the interrupt bit through the registers, and the
+       real answer accepted afterwards. It also holds a region owner's legal
+       InvAck across another block's BackInv and expects it accepted.
+       ``zero_mask_invack`` sends a zero-mask InvAck after a block victim's
+       BackInv. Answers taken in exactly the cycle the snoop leaves, or the
+       cycle after, are not placed at the top level, and no planted fault
+       shifts the compare by one cycle.
+     - ``top_errors`` (``held_answers``, ``zero_mask_invack``), ingress
+       checker
