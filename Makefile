@@ -66,6 +66,7 @@ help:
 	@echo "  model        Murphi protocol models (outside CI)"
 	@echo "  formal       SymbiYosys proofs of the tracker unit and their planted faults"
 	@echo "  coverage     line and branch coverage of the design over a fixed list of runs"
+	@echo "  regress      long random runs of the top-level tests on many seeds (outside CI)"
 	@echo "  mutants      planted one-line faults against their tests (doc/mutants.rst)"
 	@echo "  mutants-check  every mutant applies to a copy and builds"
 	@echo "  mutants-ci   every row of the mutant table against the results of make test"
@@ -170,6 +171,9 @@ include dv/formal/murphi/model.mk
 
 # Formal proofs, outside the per-landing CI
 include dv/formal/sby/formal.mk
+
+# Long random regression, outside CI
+include dv/regress/regress.mk
 
 # Synthesis of the full design
 

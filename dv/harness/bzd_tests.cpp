@@ -334,7 +334,14 @@ int StagedFold::advance(std::vector<Held>& held, std::vector<Chase>& chases, con
   }
 }
 
-bool random_traffic(uint64_t seed, const RandomPlan& plan, const char* name) {
+// Run lengths given on the command line, which override every random plan (0 keeps the plan's own)
+int run_operations = 0;
+int run_sets = 0;
+
+bool random_traffic(uint64_t seed, const RandomPlan& base, const char* name) {
+  RandomPlan plan = base;
+  if (run_operations > 0) plan.operations = run_operations;
+  if (run_sets > 0) plan.sets = run_sets;
   Knobs knobs;
   knobs.mesh_jitter = 8;
   knobs.cache_lines = 10;
@@ -1221,6 +1228,8 @@ int main(int argc, char** argv) {
     if (!std::strncmp(arg, "+test=", 6)) name = arg + 6;
     if (!std::strncmp(arg, "+seed=", 6)) seed = std::strtoull(arg + 6, nullptr, 0);
     if (!std::strcmp(arg, "+verbose")) verbose = true;
+    if (!std::strncmp(arg, "+operations=", 12)) run_operations = std::atoi(arg + 12);
+    if (!std::strncmp(arg, "+sets=", 6)) run_sets = std::atoi(arg + 6);
     if (!std::strncmp(arg, "+mode=", 6)) {
       uint32_t value = static_cast<uint32_t>(std::strtoul(arg + 6, nullptr, 0));
       start_mode_set = true;
