@@ -13,10 +13,18 @@ REGRESS_top_suite_ARGS := +operations=8000 +sets=16
 
 regress_args = $($(1)_ARGS) $(or $(REGRESS_$(1)_ARGS),$(if $(filter top_suite_%,$(1)),$(REGRESS_top_suite_ARGS)))
 
-# Build the shared top harness under Verilator, then run every test on every seed, JOBS at a time
-regress: $(TEST_DIR)/top_random/verilator/results
+# Build the top harness under Verilator in its own folder, then run every test on every seed, JOBS at a time.
+# Verilator rewrites only the files that change, so a second build recompiles nothing.
+REGRESS_OBJ := $(REGRESS_DIR)-obj
+
+regress:
+	@mkdir -p $(BUILD)
+	@echo "Building the top harness in $(REGRESS_OBJ)"
+	@$(VERILATOR) --cc --exe --build $(abspath $(top_random_CPP)) $(VERILATOR_TEST_FLAGS) --top-module $(top_random_TOP) \
+	  --Mdir $(REGRESS_OBJ) -o sim $(top_random_FLAGS) $(top_random_SOURCES) > $(REGRESS_DIR)-build.log 2>&1 || \
+	  { echo "regress: the harness build failed, see $(REGRESS_DIR)-build.log"; exit 1; }
 	@dv/scripts/regress $(REGRESS_DIR) $(JOBS) $(REGRESS_TIMEOUT) "$(REGRESS_SEEDS)" \
-	  "$(abspath $(TEST_DIR)/top_random/verilator/obj/sim) $(VERILATOR_RUN_FLAGS)" \
+	  "$(abspath $(REGRESS_OBJ)/sim) $(VERILATOR_RUN_FLAGS)" \
 	  $(foreach test,$(REGRESS_TESTS),"$(test)|$(strip $(call regress_args,$(test)))")
 
 .PHONY: regress
