@@ -5,7 +5,8 @@ set -euo pipefail
 
 usage() {
   echo "usage: tools/synth.sh --top T --sdc SDC --netlist FILE --goal GOAL --threads N --units 'INSTANCE=MODULE ..'"
-  echo "       --libs 'LIB ..' --hold-libs 'LIB ..' --dont-use 'PATTERN ..' --macros 'NAME=COUNT ..' -- SOURCES"
+  echo "       --libs 'LIB ..' --hold-libs 'LIB ..' --dont-use 'PATTERN ..' --macros 'NAME=COUNT ..'"
+  echo "       [--stages DIR --reference FILE] -- SOURCES"
   exit 2
 }
 
@@ -24,6 +25,8 @@ while [[ $# -gt 0 ]]; do
     --hold-libs) export SYNTH_HOLD_LIBS=$2; shift 2 ;;
     --dont-use) export SYNTH_DONT_USE=$2; shift 2 ;;
     --macros) macros=$2; shift 2 ;;
+    --stages) export SYNTH_STAGES=$2; shift 2 ;;
+    --reference) export SYNTH_REFERENCE=$2; shift 2 ;;
     --) shift; break ;;
     *) usage ;;
   esac
@@ -55,6 +58,12 @@ SYNTH_REPORTS=$(dirname "$SYNTH_NETLIST")
 
 # Drop results of an earlier run, so that a step that fails leaves no stale report
 rm -f "$SYNTH_REPORTS"/*.rpt "$SYNTH_REPORTS"/summary.txt "$SYNTH_NETLIST"
+if [[ -n ${SYNTH_STAGES:-} ]]; then
+  rm -rf "$SYNTH_STAGES"
+fi
+if [[ -n ${SYNTH_REFERENCE:-} ]]; then
+  rm -f "$SYNTH_REFERENCE" "$SYNTH_REFERENCE".boxes "$SYNTH_REFERENCE".findings
+fi
 
 echo "SYNTH $SYNTH_TOP from ${#files[@]} files, goal $SYNTH_GOAL, $SYNTH_THREADS threads"
 gatesyn "$tools_dir/synth.tcl" 2>&1 | tee "$SYNTH_REPORTS/gatesyn.log"

@@ -34,9 +34,20 @@ puts "SYNTH read $top"
 read_slang -top $top {*}[setting SYNTH_FILES]
 read_sdc $sdc
 
+# Keep the inner stages as hints for the equivalence check when asked for
+set stages {}
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  set stages [list -stages $::env(SYNTH_STAGES)]
+}
 puts "SYNTH build for goal $goal"
-synthesize -goal $goal
+synthesize -goal $goal {*}$stages
 write_netlist $netlist
+
+# Write the design as read, for the equivalence check of the netlist and its layout
+if {[info exists ::env(SYNTH_REFERENCE)] && $::env(SYNTH_REFERENCE) ne ""} {
+  puts "SYNTH reference $::env(SYNTH_REFERENCE)"
+  write_reference -findings $::env(SYNTH_REFERENCE).findings $::env(SYNTH_REFERENCE)
+}
 
 # Write area, cells and the layout estimate
 puts "SYNTH reports in $reports"

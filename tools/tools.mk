@@ -76,3 +76,37 @@ tool-versions:
 	done
 
 .PHONY: tool-versions synth-check
+
+# Layout at a reduced size
+
+# At the layout size the way banks keep their 64 macros, and the pseudo-LRU array is small
+# enough for flip-flops
+PNR_SYNTH_MACROS := fakeram7_256x256=64
+
+# $(call pnr_synth_run,TOP,SDC,NETLIST,STAGES DIR,REFERENCE,SOURCES AND FLAGS) synthesizes as
+# synth_run does, and also keeps the inner stages and writes the reference for the equivalence check
+pnr_synth_run = tools/synth.sh --top $(1) --sdc $(2) --netlist $(3) --goal $(SYNTH_GOAL) --threads $(PNR_CORES) \
+  --units '$(SYNTH_UNITS)' --libs '$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)' \
+  --hold-libs '$(SYNTH_HOLD_CELL_LIBS) $(SYNTH_MACRO_LIBS)' --dont-use '$(SYNTH_DONT_USE)' \
+  --macros '$(PNR_SYNTH_MACROS)' --stages $(4) --reference $(5) -- $(6)
+
+# The stock flow runs on laypnr. The flow is started with an empty MAKEFLAGS, so that the
+# variables of this build do not reach it.
+PNR_CORES ?= $(if $(filter 1 2 3,$(JOBS)),$(JOBS),4)
+PNR_ROUTER := $(shell command -v laypnr)
+
+# $(call pnr_flow_run,WORK DIR,CONFIG,NETLIST,TARGET,LOG) keeps the whole log and prints the
+# steps and errors as they come
+pnr_flow_run = test -n '$(PNR_ROUTER)' || { echo 'laypnr is not installed'; exit 1; }; \
+  set -o pipefail; env MAKEFLAGS= MAKELEVEL= make --no-print-directory -C $(1) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(2)) WORK_HOME=$(abspath $(1)) SYNTH_NETLIST_FILES=$(abspath $(3)) \
+  OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_VARIABLES) $(4) 2>&1 | tee $(5) | \
+  { grep -E '^(Running|\[ERROR|Error)' || true; }
+
+# $(call equiv_run,DIR,TOP,REFERENCE,NETLIST,STAGES DIR,RESULT) proves a netlist equal to the
+# reference with eqcheck, compares the macros at their pins, and writes the verdict to RESULT
+EQUIV_BUDGET ?= 3600
+equiv_run = tools/equiv.sh --dir $(1) --top $(2) --reference $(3) --netlist $(4) --stages $(5) \
+  --libs '$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)' --clock clk --budget $(EQUIV_BUDGET) --result $(6)
+
+EQUIV_SCRIPTS := tools/equiv.sh
