@@ -71,6 +71,7 @@ help:
 	@echo "  mutants-check  every mutant applies to a copy and builds"
 	@echo "  mutants-ci   every row of the mutant table against the results of make test"
 	@echo "  synth        synthesis of $(TOP) at the slow corner, at the size SIZE gives"
+	@echo "  pnr          synthesis and layout at the layout size, equivalence of the routed netlist"
 	@echo "  clean        remove $(BUILD)/"
 	@echo "Variables: JOBS=$(JOBS) BUILD_JOBS=$(BUILD_JOBS) SEEDS (overrides every test's seeds)"
 	@echo "  SIZE=$(SIZE) (one of $(SIZES)) selects the build size of synthesis and the proofs,"
@@ -193,6 +194,54 @@ synth:
 	@set -o pipefail; $(call synth_run,$(TOP),$(SDC),$(SYNTH_DIR)/$(TOP).v,$(SIZE_DEFINES) -f $(RTL_LIST)) 2>&1 | \
 	  tee $(SYNTH_DIR)/synth.log
 
+# Layout at the reduced size, then equivalence of the routed netlist and its RTL
+
+PNR_SIZE := layout
+PNR_DIR := $(BUILD)/pnr
+PNR_CONFIG := syn/pnr/config.mk
+PNR_SYNTH_DIR := $(PNR_DIR)/synth
+PNR_NETLIST := $(PNR_SYNTH_DIR)/$(TOP).v
+PNR_REFERENCE := $(PNR_SYNTH_DIR)/$(TOP)_reference.v
+PNR_STAGES := $(PNR_SYNTH_DIR)/stages
+PNR_FLOW_DIR := $(PNR_DIR)/flow
+PNR_RESULTS := $(PNR_FLOW_DIR)/results/asap7/bzd/base
+PNR_REPORTS := $(PNR_FLOW_DIR)/reports/asap7/bzd/base
+PNR_RUNTIME := $(PNR_DIR)/runtime.txt
+PNR_EQUIV := $(PNR_DIR)/equivalence.txt
+
+# $(call pnr_time,STEP,COMMANDS) runs the commands and records their seconds in the runtime file
+pnr_time = start=$$SECONDS; $(2); status=$$?; \
+  { grep -v '^$(1) ' $(PNR_RUNTIME) 2>/dev/null || true; echo "$(1) $$((SECONDS - start))"; } > $(PNR_RUNTIME).new; \
+  mv $(PNR_RUNTIME).new $(PNR_RUNTIME); exit $$status
+
+pnr:
+	@$(MAKE) --no-print-directory pnr-synth && $(MAKE) --no-print-directory pnr-layout && \
+	  $(MAKE) --no-print-directory pnr-equiv; status=$$?; \
+	  $(MAKE) --no-print-directory pnr-report || status=1; exit $$status
+
+pnr-synth:
+	@missing=""; for input in $(RTL_LIST) $(SDC) $(SYNTH_INPUTS); do \
+	  test -f $$input || missing="$$missing $$input"; \
+	done; \
+	if [[ -n $$missing ]]; then echo "pnr-synth: missing inputs:$$missing"; exit 1; fi
+	@mkdir -p $(PNR_SYNTH_DIR)
+	@echo "PNR synthesis at the $(PNR_SIZE) size: $(SIZE_$(PNR_SIZE))"
+	@set -o pipefail; $(call pnr_time,synthesis,$(call pnr_synth_run,$(TOP),$(SDC),$(PNR_NETLIST),$(PNR_STAGES),$(PNR_REFERENCE),$(call size_defines,$(PNR_SIZE)) -f $(RTL_LIST)) 2>&1 | tee $(PNR_SYNTH_DIR)/synth.log)
+
+pnr-layout:
+	@test -s $(PNR_NETLIST) || { echo "pnr-layout: $(PNR_NETLIST) is missing, run make pnr-synth"; exit 1; }
+	@rm -rf $(PNR_FLOW_DIR)
+	@mkdir -p $(PNR_FLOW_DIR)
+	@echo "PNR layout in $(PNR_FLOW_DIR)"
+	@$(call pnr_time,layout,$(call pnr_flow_run,$(PNR_FLOW_DIR),$(PNR_CONFIG),$(PNR_NETLIST),finish,$(PNR_DIR)/layout.log))
+
+pnr-equiv:
+	@$(call pnr_time,equivalence,$(call equiv_run,$(PNR_DIR)/equiv,$(TOP),$(PNR_REFERENCE),$(PNR_RESULTS)/6_final.v,$(PNR_STAGES),$(PNR_EQUIV)))
+
+pnr-report:
+	@python3 syn/pnr/report.py --reports $(PNR_REPORTS) --runtime $(PNR_RUNTIME) --equivalence $(PNR_EQUIV) \
+	  --summary $(PNR_DIR)/summary.txt
+
 clean:
 	rm -rf $(BUILD)
 
@@ -200,4 +249,4 @@ FORCE:
 
 .PHONY: help ci lint lint-lib lint-design require-rtl-list elab elab-lib elab-design test list-tests \
   $(SIZES:%=lint-design-%) $(SIZES:%=elab-design-%) \
-  model synth clean FORCE
+  model synth pnr pnr-synth pnr-layout pnr-equiv pnr-report clean FORCE
