@@ -79,9 +79,8 @@ tool-versions:
 
 # Layout at a reduced size
 
-# At the layout size the way banks keep their 64 macros, and the pseudo-LRU array is small
-# enough for flip-flops
-PNR_SYNTH_MACROS := fakeram7_256x256=64
+# Macros expected at the layout size, from rtl/sizes.mk
+PNR_SYNTH_MACROS = $(SIZE_MACROS_$(PNR_SIZE))
 
 # $(call pnr_synth_run,TOP,SDC,NETLIST,STAGES DIR,REFERENCE,SOURCES AND FLAGS) synthesizes as
 # synth_run does, and also keeps the inner stages and writes the reference for the equivalence check
@@ -101,7 +100,7 @@ pnr_flow_run = test -n '$(PNR_ROUTER)' || { echo 'laypnr is not installed'; exit
   set -o pipefail; env MAKEFLAGS= MAKELEVEL= make --no-print-directory -C $(1) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(2)) WORK_HOME=$(abspath $(1)) SYNTH_NETLIST_FILES=$(abspath $(3)) \
   OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_VARIABLES) $(4) 2>&1 | tee $(5) | \
-  { grep -E '^(Running|\[ERROR|Error)' || true; }
+  { grep --line-buffered -E '^(Running|\[ERROR|Error)' || true; }
 
 # $(call equiv_run,DIR,TOP,REFERENCE,NETLIST,STAGES DIR,RESULT) proves a netlist equal to the
 # reference with eqcheck, compares the macros at their pins, and writes the verdict to RESULT
