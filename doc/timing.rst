@@ -291,14 +291,144 @@ and acknowledgement screening from ``rsp_in`` to the ack accept need no work.
 The worst of them, acknowledgement screening, has 1 ns of margin in the speed
 build.
 
-Layout configuration
---------------------
+Layout
+------
 
-``syn/config.mk`` sets up the stock OpenROAD flow for the netlist of
-``make synth``. It lists the two macros in ``ADDITIONAL_LEFS`` and
-``ADDITIONAL_LIBS``, times setup at the slow corner and hold at the fast one
-(``CORNERS = WC BC``), keeps a 2 um halo round each macro, and lets the macro
-cells stay empty in the GDS. A floorplan trial of the full design placed the
-66 macros in a die of 709 um by 709 um (55% utilization, 300,785 um2 of rows
-for 94,538 um2 of cells) and built the power grid in under three minutes.
-Placement and routing of the full design were not run.
+The slice is laid out at the layout size of ``rtl/sizes.mk`` rather than at
+full size, because the full design (454,364 cells) is past the 40,000 cells at
+which a block is laid out whole. The layout size reduces the four size macros
+of the package and keeps everything else of the full design, so every unit,
+every path between units and the way banks on their macros are laid out
+together.
+
+============== ========= ===========
+Size macro     Full size Layout size
+============== ========= ===========
+Cores          128       16
+Trackers       64        8
+Sets           1,024     128
+Retry entries  32        8
+============== ========= ===========
+
+The 16 ways, the 4 banks, the five-stage pipeline, the 256-bit way word and
+the 64 ``fakeram7_256x256`` way macros are kept. At 128 sets a way bank holds
+32 rows of 256 bits, which is over the 4,096-bit limit of the RAM wrapper, so
+every bank stays on its macro. The pseudo-LRU array (128 entries of 15 bits)
+becomes flip-flops.
+
+Note that the layout size comes to 166,216 cells, not 40,000. Most of
+the design does not follow the four size macros: the request and response
+block buffers of ``bzd_ingress`` (16 blocks of 512 bits, 33,288 cells), the
+16-way datapath of ``bzd_dirarray`` (the S2 and S3 codewords, the SECDED trees
+and the write buffer, 69,754 cells) and the egress queues. A trial synthesis
+at 8 cores, 8 trackers and 4 retry entries (the package's floor for the last
+two) came to 164,068 cells, only 1% less, so the start values were kept. A build of about 40,000 cells would need fewer ways or smaller buffers,
+which the layout must keep.
+
+Configuration
+~~~~~~~~~~~~~
+
+============================ ===================================================
+Item                         Setting
+============================ ===================================================
+Flow                         Stock OpenROAD flow scripts, platform ``asap7``
+Configuration                ``syn/pnr/config.mk``
+Constraints                  ``syn/pnr/bzd_pnr.sdc``
+Netlist                      Synthesis of the layout size (``tools/``)
+Corners                      ``CORNERS = WC BC``, setup and hold at both
+Clock                        ``clk``, 2780 ps (360 MHz), propagated after the
+                             clock tree
+Input delays                 695 ps (max) and 50 ps (min) on every input but
+                             ``clk``, the reset included
+Output delays                695 ps (max) and -20 ps (min) on every output
+Floorplan                    ``CORE_UTILIZATION`` 50, aspect ratio 1
+Placement density            0.60
+Macro halo                   2 um (``MACRO_PLACE_HALO``)
+Timing exceptions            one, on the reset before clock tree synthesis
+============================ ===================================================
+
+The reset is timed as an input from clock tree synthesis on. Before that the
+reset net reaches every control register with no buffer tree, so placement
+would take its delay for a real path. ``bzd_pnr.sdc`` therefore sets a false
+path from ``rst_n``, and the hook ``syn/pnr/reset_timing.tcl`` takes it back
+at the start of clock tree synthesis, after the resizer has buffered the net.
+Every later step, the final timing included, times the reset with the input
+delays above.
+
+The hook ``syn/pnr/layout_report.tcl`` runs after the flow's final report. It
+counts cells and macros, times setup and hold at each corner on the extracted
+parasitics, and lists every signal net that has two or more pins and no wire.
+
+Running it
+~~~~~~~~~~
+
+``make pnr`` runs four steps and stops at the first that fails, except the
+report, which always runs::
+
+    make pnr BUILD=build JOBS=4
+
+#. ``pnr-synth`` synthesizes the layout size into ``build/pnr/synth``, as
+   ``make synth`` does, and also writes the design as read and the inner
+   stages of synthesis for the equivalence check.
+#. ``pnr-layout`` runs the flow to its final stage in ``build/pnr/flow``.
+   The flow's own log is ``build/pnr/layout.log``.
+#. ``pnr-equiv`` proves the routed netlist (``6_final.v``) equal to the RTL
+   of the same size. Only a proof counts as a pass, so a time-out or an
+   undecided check fails.
+#. ``pnr-report`` reads the reports with ``syn/pnr/report.py`` and writes
+   ``build/pnr/summary.txt``.
+
+The report fails when a report or one of its sections is missing, when any
+setup or hold slack is negative at either corner, when a net is unrouted, when
+the router leaves a DRC violation, or when the equivalence check did not prove
+the netlists equal. Each of the four steps can also be run alone, for example
+``make pnr-report`` on the last run. The tools that run each step are listed in
+``tools/README.rst``.
+
+Layout results
+~~~~~~~~~~~~~~
+
+The figures below are from one run of the flow with ``syn/pnr/config.mk``
+as it stands, on the netlist that ``make pnr-synth`` writes for the RTL of this
+release (the flow was given a netlist that is byte for byte the same). The
+steps were run one by one, not by a single ``make pnr``. The machine was shared
+and heavily loaded during the run (a load average of 30 to 50 on 8 cores), so
+the run times are long.
+
+=================================== ============ ============================
+Figure                              Target       Measured
+=================================== ============ ============================
+Cells after synthesis                            166,216 (27,040 flip-flops)
+Way macros (``fakeram7_256x256``)   64           64
+Standard cells after layout                      240,333
+Standard-cell area                               29,375 um2
+Macro area                                       178,752 um2
+Die                                              639.6 um by 639.6 um
+Utilization of the core                          51.6% of 403,722 um2
+Setup worst slack, slow corner (WC) 0 ps or more +167.71 ps, TNS 0
+Hold worst slack, slow corner (WC)  0 ps or more +43.67 ps, TNS 0
+Setup worst slack, fast corner (BC) 0 ps or more +843.86 ps, TNS 0
+Hold worst slack, fast corner (BC)  0 ps or more +20.00 ps, TNS 0
+Signal nets routed                  all          247,837 of 247,837
+Router DRC violations               0            0
+Routed netlist equal to the RTL     proved       proved (exit 0), 64 macros
+                                                 compared at their pins
+Run time, synthesis                              191 s
+Run time, layout                                 6,087 s
+Run time, equivalence                            621 s
+=================================== ============ ============================
+
+The standard cells after layout count every cell but the fill and tap cells.
+Layout added 10,987 tie cells (one for each constant pin, most of them on the
+unused write-data bits of the way macros), 2,114 clock buffers, and 44,809
+buffers and 19,029 inverters for timing repair. Slack is timed on the
+parasitics that the router's extraction gives for the routed design. The
+synthesis time is that of the run whose netlist was laid out. A second
+synthesis of the same RTL, under a heavier load, took 1,508 s and wrote the
+same netlist.
+
+Global routing was the longest step (33 minutes). It ended with an overflow of
+2,124 tracks around the dirarray logic between the macros in the middle of
+the die, which detailed routing then cleared to no violations. A trial with
+``CORE_UTILIZATION`` 40 and a density of 0.50, which would leave more room
+there, was stopped at global placement because it could not finish in time.

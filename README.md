@@ -110,11 +110,29 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, setup slack +31 ps by the layout estimate, hold +15.3 ps at the fast corner | `make synth` |
 | size | | 454,364 cells, 241,358 um2, 74,351 flip-flops, 64 + 2 macros | `make synth` |
 | flip-flops of bzd_dirarray | at most 20,000 | 10,576 | `make synth` |
+| layout at the layout size, setup at the slow and fast corners | no negative slack | +167.71 ps (WC), +843.86 ps (BC) | `make pnr` |
+| layout at the layout size, hold at the slow and fast corners | no negative slack | +43.67 ps (WC), +20.00 ps (BC) | `make pnr` |
+| layout at the layout size, routing | every net routed, no router DRC violation | 247,837 of 247,837 nets, 0 violations | `make pnr` |
+| layout at the layout size, size | about 40,000 cells | 166,216 cells after synthesis, 240,333 after layout, 64 macros, die 639.6 um square | `make pnr` |
+| routed netlist equal to the RTL of its size | proved | proved (exit 0) in 621 s | `make pnr` |
 
 Throughput is measured over whole groups of 64 requests from the 500th decided
 request, with occupancy counted from issue into S1 to the tracker's retirement
 (doc/interface.rst, "Performance"). The pass line is the target less one
-request over the window. Layout (`make pnr`) has not been run.
+request over the window.
+
+## Layout
+
+`make pnr` synthesizes the slice at the layout size of `rtl/sizes.mk` and lays
+it out under the stock OpenROAD flow on ASAP7 with `syn/pnr/config.mk` and
+`syn/pnr/bzd_pnr.sdc`, then proves the routed netlist equal to the RTL of the
+same size and reads the reports with `syn/pnr/report.py`. The full design
+(454,364 cells) is too large to lay out whole, so the layout size reduces the
+four size macros to 16 cores, 8 trackers, 128 sets and 8 retry entries. It
+keeps the 16 ways, the four banks, the five-stage pipeline and the 64 way
+macros, and it keeps every unit, so the paths between units are laid out
+too. doc/timing.rst gives the configuration, the reasons and the full results,
+and tools/README.rst names the tools that run each step.
 
 ## Known issues
 
@@ -148,3 +166,9 @@ request over the window. Layout (`make pnr`) has not been run.
 - A random fold one to four cycles before a lookup of the folded block is
   reached only now and then in random traffic. The directed tests cover it.
 - Timing paths within 100 ps of the clock are listed in doc/timing.rst.
+- The layout size comes to 166,216 cells, not the 40,000 of the layout target.
+  The block buffers, the 16-way datapath of the directory array and the egress
+  queues do not follow the four size macros, and 8 cores with 4 retry entries
+  gave only 164,068 cells (doc/timing.rst, "Layout").
+- The layout figures come from a run whose steps were started one by one on the
+  netlist of `make pnr-synth`, not from one `make pnr` call.
