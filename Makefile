@@ -197,7 +197,8 @@ synth:
 	@set -o pipefail; $(call synth_run,$(TOP),$(SDC),$(SYNTH_DIR)/$(TOP).v,$(SIZE_DEFINES) -f $(RTL_LIST)) 2>&1 | \
 	  tee $(SYNTH_DIR)/synth.log
 
-# Layout at the reduced size, then equivalence of the routed netlist and its RTL
+# Layout at the reduced size, then equivalence of the routed netlist and its RTL. A new
+# netlist or layout drops the results that depend on the old one.
 
 PNR_SIZE := layout
 PNR_DIR := $(BUILD)/pnr
@@ -227,13 +228,14 @@ pnr-synth:
 	  test -f $$input || missing="$$missing $$input"; \
 	done; \
 	if [[ -n $$missing ]]; then echo "pnr-synth: missing inputs:$$missing"; exit 1; fi
+	@rm -rf $(PNR_FLOW_DIR) $(PNR_EQUIV)
 	@mkdir -p $(PNR_SYNTH_DIR)
 	@echo "PNR synthesis at the $(PNR_SIZE) size: $(SIZE_$(PNR_SIZE))"
 	@set -o pipefail; $(call pnr_time,synthesis,$(call pnr_synth_run,$(TOP),$(SDC),$(PNR_NETLIST),$(PNR_STAGES),$(PNR_REFERENCE),$(call size_defines,$(PNR_SIZE)) -f $(RTL_LIST)) 2>&1 | tee $(PNR_SYNTH_DIR)/synth.log)
 
 pnr-layout:
 	@test -s $(PNR_NETLIST) || { echo "pnr-layout: $(PNR_NETLIST) is missing, run make pnr-synth"; exit 1; }
-	@rm -rf $(PNR_FLOW_DIR)
+	@rm -rf $(PNR_FLOW_DIR) $(PNR_EQUIV)
 	@mkdir -p $(PNR_FLOW_DIR)
 	@echo "PNR layout in $(PNR_FLOW_DIR)"
 	@$(call pnr_time,layout,$(call pnr_flow_run,$(PNR_FLOW_DIR),$(PNR_CONFIG),$(PNR_NETLIST),finish,$(PNR_DIR)/layout.log))
