@@ -389,9 +389,11 @@ Layout results
 ~~~~~~~~~~~~~~
 
 The figures below are from one run of the flow with ``syn/pnr/config.mk``
-as it stands, on the netlist that ``make pnr-synth`` writes for the RTL of this
-release (the flow was given a netlist that is byte for byte the same). The
-steps were run one by one, not by a single ``make pnr``. The machine was shared
+as it stands, on the netlist that ``make pnr-synth`` wrote for the RTL before
+the ECC log addresses and the answers judged at arrival were merged (the flow
+was given a netlist that is byte for byte the same). The layout has not been
+run on the later RTL. The steps were run one by one, not by a single
+``make pnr``. The machine was shared
 and heavily loaded during the run (a load average of 30 to 50 on 8 cores), so
 the run times are long.
 
