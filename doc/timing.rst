@@ -390,7 +390,8 @@ Layout results
 
 The figures below are from one run of the flow with ``syn/pnr/config.mk``
 as it stands, on the netlist that ``make pnr-synth`` wrote for the RTL before
-the ECC log addresses and the answers judged at arrival were merged (the flow
+the ECC log addresses, the answers judged at arrival and a change to the
+decision stage of ``bzd_lookup_decide`` were merged (the flow
 was given a netlist that is byte for byte the same). The layout has not been
 run on the later RTL. The steps were run one by one, not by a single
 ``make pnr``. The machine was shared
