@@ -9,6 +9,10 @@ sim_sv_run = set -o pipefail; poppy sim --top $(1) --seed $(3) $(2) && echo 'Run
   poppy sim --top $(1) --seed $(3) --two-state=random:$(3) --two-state-module $(1) $(2) 2>&1 | \
   awk '{ print } /^TEST PASSED/ { passed = 1 } END { exit !passed }'
 
+# $(call sim_gls_run,TOP,SOURCES AND FLAGS,SEED) runs a netlist testbench once, in four states from X, with the
+# cell models' specify blocks off
+sim_gls_run = poppy sim -nospecify --top $(1) --seed $(3) $(2)
+
 # $(call sim_cpp_build,TOP,SOURCES AND FLAGS,OBJECT DIR)
 sim_cpp_build = poppy verilate --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique \
