@@ -70,6 +70,7 @@ help:
 	@echo "  mutants-check  every mutant applies to a copy and builds"
 	@echo "  mutants-ci   every row of the mutant table against the results of make test"
 	@echo "  synth        synthesis of $(TOP) at the slow corner"
+	@echo "  gls          gate-level tests of the synthesized netlist (outside CI)"
 	@echo "  clean        remove $(BUILD)/"
 	@echo "Variables: JOBS=$(JOBS) BUILD_JOBS=$(BUILD_JOBS) SEEDS (overrides every test's seeds)"
 
@@ -183,6 +184,9 @@ synth:
 	@mkdir -p $(SYNTH_DIR)
 	@set -o pipefail; $(call synth_run,$(TOP),$(SDC),$(SYNTH_DIR)/$(TOP).v,-f $(RTL_LIST)) 2>&1 | \
 	  tee $(SYNTH_DIR)/synth.log
+
+# Gate-level tests of the netlist, outside CI
+include dv/gls/gls.mk
 
 clean:
 	rm -rf $(BUILD)

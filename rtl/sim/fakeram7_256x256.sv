@@ -29,7 +29,9 @@ module fakeram7_256x256 (
 
   export "DPI-C" fakeram7_256x256_peek_bit = function peek_bit;
 
-  // Start from random contents, since the design must not rely on them
+  // Start from random contents, since the design must not rely on them. A four-state run with
+  // BZD_MACRO_START_X defined leaves them unknown instead, as after power-up.
+`ifndef BZD_MACRO_START_X
   initial begin
     for (int word = 0; word < WORDS; word++) begin
       for (int chunk = 0; chunk < BITS / 32; chunk++) begin
@@ -40,6 +42,7 @@ module fakeram7_256x256 (
       rd_out[chunk*32+:32] = $urandom();
     end
   end
+`endif
 
   // The output holds its value through writes and idle cycles
   always @(posedge clk) begin

@@ -32,13 +32,16 @@ module fakeregfile_128x64 (
 
   export "DPI-C" fakeregfile_128x64_peek_bit = function peek_bit;
 
-  // Start from random contents, since the design must not rely on them
+  // Start from random contents, since the design must not rely on them. A four-state run with
+  // BZD_MACRO_START_X defined leaves them unknown instead, as after power-up.
+`ifndef BZD_MACRO_START_X
   initial begin
     for (int word = 0; word < WORDS; word++) begin
       memory[word] = {$urandom(), $urandom()};
     end
     rdata_out = {$urandom(), $urandom()};
   end
+`endif
 
   // A read of the word being written returns its old contents
   always @(posedge rclk) begin
