@@ -81,6 +81,7 @@ module bzd_gls_pair
   logic design_irq;
 
   logic reset_seen;
+  logic [63:0] cycle;
 
   // Netlist, which drives the outputs
   bzd_gls_top u_netlist (
@@ -185,16 +186,43 @@ module bzd_gls_pair
       .pslverr(design_pslverr),
       .irq(design_irq)
   );
-  // Report one output that differs from the design. The harness steps time by two in each cycle.
+
+  // Payloads as compared, with the head and tail marks on the flits
+  localparam int unsigned COMMAND_W = 2 + BADDR_W + CORE_W + TXN_W + 2 + TRK_W + GEN_W;
+
+  logic [FLIT_W+1:0] snoop;
+  logic [FLIT_W+1:0] design_snoop;
+  logic [FLIT_W+1:0] response;
+  logic [FLIT_W+1:0] design_response;
+  logic [COMMAND_W-1:0] command;
+  logic [COMMAND_W-1:0] design_command;
+
+  assign snoop = {snp_out_head, snp_out_tail, snp_out_flit};
+  assign design_snoop = {design_snp_out_head, design_snp_out_tail, design_snp_out_flit};
+  assign response = {rsp_out_head, rsp_out_tail, rsp_out_flit};
+  assign design_response = {design_rsp_out_head, design_rsp_out_tail, design_rsp_out_flit};
+  assign command = {llc_req_op, llc_req_addr, llc_req_core, llc_req_txn, llc_req_grant, llc_req_tracker, llc_req_gen};
+  assign design_command = {
+    design_llc_req_op,
+    design_llc_req_addr,
+    design_llc_req_core,
+    design_llc_req_txn,
+    design_llc_req_grant,
+    design_llc_req_tracker,
+    design_llc_req_gen
+  };
+
+  // Report one output that differs from the design
   function automatic void differ(input string name, input logic [BLOCK_BITS-1:0] netlist_value,
                                  input logic [BLOCK_BITS-1:0] design_value);
-    $error("netlist differs from the design at cycle %0d: %s is 0x%0h, design 0x%0h", $time / 2, name,
+    $error("netlist differs from the design %0d cycles after reset: %s is 0x%0h, design 0x%0h", cycle, name,
            netlist_value, design_value);
   endfunction
 
   // Compare from the first reset on, since both start from their own random state
   always_ff @(posedge clk) begin
     if (!rst_n) reset_seen <= 1'b1;
+    cycle <= rst_n ? cycle + 64'd1 : 64'd0;
   end
 
   // Compare control outputs in every cycle and payloads while they are valid
@@ -210,25 +238,9 @@ module bzd_gls_pair
       if (pslverr != design_pslverr) differ("pslverr", pslverr, design_pslverr);
       if (irq != design_irq) differ("irq", irq, design_irq);
 
-      if (snp_out_valid && {snp_out_head, snp_out_tail, snp_out_flit}
-          != {design_snp_out_head, design_snp_out_tail, design_snp_out_flit}) begin
-        differ("snoop flit", {snp_out_head, snp_out_tail, snp_out_flit},
-               {design_snp_out_head, design_snp_out_tail, design_snp_out_flit});
-      end
-      if (rsp_out_valid && {rsp_out_head, rsp_out_tail, rsp_out_flit}
-          != {design_rsp_out_head, design_rsp_out_tail, design_rsp_out_flit}) begin
-        differ("response flit", {rsp_out_head, rsp_out_tail, rsp_out_flit},
-               {design_rsp_out_head, design_rsp_out_tail, design_rsp_out_flit});
-      end
-      if (llc_req_valid && {llc_req_op, llc_req_addr, llc_req_core, llc_req_txn, llc_req_grant,
-                            llc_req_tracker, llc_req_gen}
-          != {design_llc_req_op, design_llc_req_addr, design_llc_req_core, design_llc_req_txn,
-              design_llc_req_grant, design_llc_req_tracker, design_llc_req_gen}) begin
-        differ("LLC command", {llc_req_op, llc_req_addr, llc_req_core, llc_req_txn, llc_req_grant,
-                               llc_req_tracker, llc_req_gen},
-               {design_llc_req_op, design_llc_req_addr, design_llc_req_core, design_llc_req_txn,
-                design_llc_req_grant, design_llc_req_tracker, design_llc_req_gen});
-      end
+      if (snp_out_valid && snoop != design_snoop) differ("snoop flit", snoop, design_snoop);
+      if (rsp_out_valid && response != design_response) differ("response flit", response, design_response);
+      if (llc_req_valid && command != design_command) differ("LLC command", command, design_command);
       if (llc_req_valid && llc_req_op == 2'd2 && llc_req_data != design_llc_req_data) begin
         differ("LLC write data", llc_req_data, design_llc_req_data);
       end

@@ -202,16 +202,16 @@ module tb_bzd_gls_reset;
     flit[36:29] = TXN;
     flit[92:51] = BLOCK;
     req_in_valid <= 1'b1;
-    req_in_head <= 1'b1;
-    req_in_tail <= 1'b1;
-    req_in_flit <= flit;
+    req_in_head  <= 1'b1;
+    req_in_tail  <= 1'b1;
+    req_in_flit  <= flit;
     do @(negedge clk); while (req_in_ready !== 1'b1 && cycle < RUN_CYCLES);
     if (req_in_ready === 1'b1) accept_cycle = cycle;
     @(posedge clk);
     req_in_valid <= 1'b0;
-    req_in_head <= 1'b0;
-    req_in_tail <= 1'b0;
-    req_in_flit <= '0;
+    req_in_head  <= 1'b0;
+    req_in_tail  <= 1'b0;
+    req_in_flit  <= '0;
   endtask
 
   // Count cycles from the end of reset
@@ -271,8 +271,8 @@ module tb_bzd_gls_reset;
     else if (llc_cycle - accept_cycle > FIRST_FLIT_LIMIT) begin
       fail($sformatf("ReadSend %0d cycles after the GetS, limit %0d", llc_cycle - accept_cycle, FIRST_FLIT_LIMIT));
     end
-    $display("req_in_ready rose at cycle %0d, ReadSend at cycle %0d, %0d APB reads, %0d cycles checked",
-             ready_cycle, llc_cycle, apb_reads, cycle);
+    $display("req_in_ready rose at cycle %0d, ReadSend at cycle %0d, %0d APB reads, %0d cycles checked", ready_cycle,
+             llc_cycle, apb_reads, cycle);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
