@@ -63,15 +63,16 @@ really has, build for speed into a folder of its own::
     make synth SYNTH_GOAL=speed SYNTH_DIR=build/synth/speed
 
 That build aims at the shortest period that the design can reach and lists the
-paths that set it.
+paths that set it. At full size with ``JOBS=4`` it took 9 minutes on a shared
+machine, against 3 minutes for the balanced build.
 
 Results
 -------
 
-The figures below were measured by ``make synth`` (balanced) on the RTL of
-this release. The speed-build figures are from an earlier run of the same
-flow, before the tracker credits, the mode sequence and the shared write
-buffer, and were not measured again.
+The figures below were measured on the RTL of this release by ``make synth``
+(balanced) and by ``make synth SYNTH_GOAL=speed`` (the speed build), each at
+full size with ``JOBS=4``. The speed build gave 477,974 cells and 243,980 um2
+with the same 74,351 flip-flops and 66 macros.
 
 ========= ============== ========= ============== ============
 Unit      Module         Cells     Area (um2)     Flip-flops
@@ -100,58 +101,57 @@ fakeram7_256x256 macros             64           ``synth``
 fakeregfile_128x64 macros           2            ``synth``
 Setup slack, layout estimate        +31 ps       ``synth``
 Worst hold slack, fast corner       +15.3 ps     ``synth``
-Shortest period, speed build        1,603 ps     ``synth`` (speed, earlier run)
+Shortest period, speed build        1,742 ps     ``synth`` (``SYNTH_GOAL=speed``)
 =================================== ============ =====================
 
 By the layout estimate the latest paths are the request-in error queue count
 to ``rsp_out_flit`` (depth 31, +30 ps) and the S4 loop, from the S5 record
-through the bypass, the decision table and the victim choice back to the S5
-record (depth 40, +36 ps). Both are within 100 ps of the clock and are the
+through the bypass, the decision table and the count of snoop targets back to
+the S5 record (depth 40, +36 ps). Both are within 100 ps of the clock and are the
 paths to watch at layout.
 
-No path fails at 2.78 ns. Built for speed in the earlier run, the design
-reached 1.60 ns by the layout estimate.
+No path fails at 2.78 ns. Built for speed, the design reaches 1.74 ns by the
+layout estimate.
 
 Worst paths
 -----------
 
 The table lists the worst path into each unit by ideal clocks in the balanced
-netlist, and the slack of the unit's worst path in the speed build, both from
-the earlier run. In this release's balanced run the worst ideal-clock paths are
-lookup -207.8 ps (the S4 loop), tracker -75.7 ps (the tracker records to the
-response follow-up arbiter), evict -175.9 ps (the recovery hold into the
-pacer), dirarray -25.9 ps and csr -287.9 ps, which the layout estimate meets. Depth
-counts the logic cells between the launching and the capturing register. A
-path into a unit can start in another.
+netlist, and the slack of the unit's worst path in the speed build, which can
+be another path. Both columns come from the runs above. Depth counts the logic
+cells between the launching and the capturing register. A path into a unit can
+start in another.
 
 ========= ================================================ ====== ========= =========
 Unit      Worst path, balanced netlist                     Depth  Balanced  Speed
 ========= ================================================ ====== ========= =========
-ingress   ``req_in_head``, through the request decode and  19     +370 ps   +790 ps
+ingress   ``req_in_head``, through the request decode and  18     +253 ps   +732 ps
           validation, to the Error queue
-dirarray  retry-queue state in the tracker, through the    33     +79 ps    +859 ps
+dirarray  retry-queue state in the tracker, through the    31     -26 ps    +847 ps
           issue choice and the S1 read, which blocks a
           drain, to the write-buffer free count
-lookup    S4 record, through the bypass, the decision      36     +5 ps     +956 ps
-          table and the victim choice, to the S5 record
+lookup    S4 region block index, through the bypass, the   44     -208 ps   +683 ps
+          decision table and the count of snoop targets,
+          to the acknowledgement count of the S5 record
           (the S4 loop)
-tracker   tracker active map, through the free-tracker     32     -349 ps   +710 ps
-          search, to the tracker records
-protocol  snoop queue count, through the snoop port, back  38     -47 ps    +1045 ps
-          to the count
-evict     pacing interval, through the pacer's due test    41     -334 ps   +938 ps
-          and the 64-way round-robin arbiter, to its
-          priority mask
-csr       ``paddr``, through the write decode and the      38     -242 ps   +676 ps
-          error-count adder, to the error count
-outputs   snoop queue count, through the snoop port, to    30     +17 ps    +837 ps
-          ``snp_out_flit``
+tracker   tracker records, through the follow-up request   49     -76 ps    +650 ps
+          vector and the 64-way round-robin arbiter, to
+          its priority mask
+protocol  tracker active map, through the free-tracker     41     +19 ps    +537 ps
+          search, to the snoop queue
+evict     recovery hold of the tracker, through the        37     -176 ps   +736 ps
+          pacer's due test, to its pending-block map
+csr       ``paddr``, through the write decode and the      46     -288 ps   +345 ps
+          counter adder, to the event counters
+outputs   response port descriptor lock, through the       31     +108 ps   +647 ps
+          response arbiter, to ``rsp_out_flit``
 ========= ================================================ ====== ========= =========
 
 The negative balanced figures are not misses. These paths are built as long
 chains to save area, because the layout estimate gives them time, and the
 ideal-clock timer loads their wide nets without the buffers that layout adds.
-The same units have 0.7 ns to 1.0 ns of margin in the speed build.
+The same units have 0.34 ns to 0.85 ns of margin by ideal clocks in the speed
+build.
 
 The layout estimate lists the latest paths of each kind. In the balanced
 netlist these are the following.
@@ -159,23 +159,29 @@ netlist these are the following.
 =============================================== ======================= ====== =========
 Start                                           End                     Depth  Slack
 =============================================== ======================= ====== =========
-lookup S5 ``decided``                           lookup S5 ``touch``     36     +5.9 ps
-lookup S5 ``decided``                           lookup S5 ``touch_way`` 36     +8.2 ps
-ingress response event queue                    tracker free count      49     +13.4 ps
-ingress Error queue                             ``rsp_out_flit``        25     +66.6 ps
-``rst_n``                                       ``rsp_out_flit``        7      +132.4 ps
-``paddr``                                       csr error count         38     +363.7 ps
+ingress Error queue count                       ``rsp_out_flit``        31     +30.0 ps
+lookup S5 ``decided``                           lookup S5 acknowledge-  40     +35.7 ps
+                                                ment count
+protocol snoop queue count                      ``snp_out_flit``        28     +49.1 ps
+``rst_n``                                       ``pready``              3      +208.6 ps
+``paddr``                                       csr event counters      46     +336.7 ps
+``rst_n``                                       protocol LLC port       19     +339.7 ps
+                                                pending writes
+``rst_n``                                       ``irq``                 4      +407.9 ps
+``rst_n``                                       ``rsp_out_flit``        7      +413.3 ps
 =============================================== ======================= ====== =========
 
-In the speed build the tracker free count sets the period (0 ps at 1,603 ps,
-from the response-in event queue through acknowledgement screening), followed
-by the response output from the ingress Error queue (+5.9 ps), the snoop output
-from the paced BackInv offer of the evict unit (+22.9 ps), the csr event
-counters from ``paddr`` (+180 ps) and the ready outputs from the reset
-(+318 ps and more).
+In the speed build the S4 loop sets the period: 0 ps at 1,742 ps, depth 43,
+from the S5 ``decided`` flag through the bypass, the decision table and the
+population count of the 128 snoop targets to the acknowledgement count of the
+S5 record. It is followed by the response output from the read pointer of the
+ingress Error queue (+42.2 ps, depth 17), the snoop output from the paced
+BackInv offer of the evict unit (+49.9 ps, depth 21), the csr event counters
+from ``paddr`` (+157.5 ps, depth 37), and the ready outputs and ``irq`` from
+the reset (+260.1 ps to ``pready`` and more).
 
-The worst hold path runs from the interrupt register to ``irq`` and meets by
-14.3 ps with ideal clocks. Inside the dirarray the worst hold path is a
+The worst hold path runs from the APB read-data register to ``prdata`` and
+meets by 15.3 ps with ideal clocks. Inside the dirarray the worst hold path is a
 single cell between two lookup stage registers (+28.2 ps), so the write data
 of the way macros, whose hold time is 50 ps, meet by at least that much.
 Layout must still balance the clock to the macros against the write-buffer
@@ -196,9 +202,12 @@ across the die, which is where layout adds the most wire on a die of about
    and patched compare, the classification, the decision table in
    ``bzd_proto_decide``, the tracker shortage test, the victim choice in
    ``bzd_evict``, the new-way choice and the pseudo-LRU touch encoder, back to
-   the S5 record. Balanced +5.9 ps at depth 36 by the layout estimate, and
-   not among the latest paths of the speed build. The loop runs from lookup
-   into protocol, back into lookup, into evict and back into lookup. Fixes:
+   the S5 record. Its latest branch now ends at the acknowledgement count of
+   the S5 record, the population count of the 128 snoop targets that the table
+   chose: +35.7 ps at depth 40 by the layout estimate in the balanced build,
+   and the path that sets the period of the speed build (depth 43). The loop
+   runs from lookup into protocol, back into lookup, into evict and back into
+   lookup. Fixes:
 
    * Evaluate the decision table in parallel on the S3 entries and on the
      entries that the two previous decisions wrote, for each of the four
@@ -206,6 +215,9 @@ across the die, which is where layout adds the most wire on a die of about
      Both sets of entries are in registers at the start of S4, so the patch
      and the patched classification then only select one result, one-hot,
      instead of feeding the table.
+   * Count the snoop targets of each of those four results in the same
+     parallel step, so that the acknowledgement count is selected with the
+     result instead of being counted after the table.
    * Carry the touch way one-hot into S5 and encode it there, so the 16-to-4
      encoder leaves the loop.
    * Compute the shortage flags at S3 for zero, one and two allocations ahead,
@@ -218,18 +230,17 @@ across the die, which is where layout adds the most wire on a die of about
    queue count or the paced BackInv offer of the evict pacer, through the
    round-robin grant, the descriptor select, the lowest-target search over the
    128-bit target map, the target encoder, the header build and the credit
-   test, to ``snp_out_flit``. Balanced +17 ps by ideal clocks at depth 30,
-   and +22.9 ps from the paced BackInv offer in the speed build. The output
-   delay leaves 75% of the cycle for
-   this path. To fix it, keep the next target of the granted descriptor registered
+   test, to ``snp_out_flit``. Balanced +49.1 ps at depth 28 by the layout
+   estimate, and +49.9 ps from the paced BackInv offer in the speed build
+   (depth 21). The output delay leaves 75% of the cycle for this path. To fix it, keep the next target of the granted descriptor registered
    (one-hot and encoded), updated at each send from the remaining targets,
    and register the port outputs. An output register adds one cycle to the
    first snoop flit, which the spare cycle of the 8-cycle budget covers.
 
 #. Response output port (protocol). From the port's descriptor lock and the
    ingress Error queue, through the round-robin choice among decisions,
-   follow-ups and Errors, to ``rsp_out_flit``. Balanced +66.6 ps at depth 25
-   by the layout estimate, and +5.9 ps in the speed build.
+   follow-ups and Errors, to ``rsp_out_flit``. Balanced +30.0 ps at depth 31
+   by the layout estimate, and +42.2 ps in the speed build (depth 17).
    As for the snoop port, arbitrate from registered non-empty flags and
    register the port outputs.
 
@@ -266,8 +277,8 @@ across the die, which is where layout adds the most wire on a die of about
 #. APB writes into the counters and error log (csr). From ``paddr`` through the
    register decode, the clear select in front of the 32-bit add, the add of
    the arrivals and the saturation, to the error count and the event
-   counters. Balanced -242 ps by ideal clocks at depth 38, estimate +363.7 ps,
-   speed +180 ps at 1,603 ps. To fix it, compute the sum from the register alone and
+   counters. Balanced -288 ps by ideal clocks at depth 46, estimate +336.7 ps,
+   speed +157.5 ps at 1,742 ps. To fix it, compute the sum from the register alone and
    apply the clear in the final select (the arrivals when cleared, else the
    saturated sum), and decode ``paddr`` in the APB setup phase into a
    registered one-hot select for the access phase.
@@ -282,14 +293,13 @@ across the die, which is where layout adds the most wire on a die of about
 
 The reset to ``pready`` and the other ready outputs (3 to 7 cells) also runs
 from an input to an output. It is kept combinational on purpose, since no port
-may accept a transfer in the first cycle of reset. Its worst in the balanced
-netlist is +132.4 ps (to ``rsp_out_flit``, 7 cells), and the speed build gives
-it more than 310 ps.
+may accept a transfer in the first cycle of reset. Its worst is +208.6 ps in
+the balanced netlist and +260.1 ps in the speed build, both to ``pready``.
 
 The SECDED trees of the directory array, the tracker and retry-queue search,
 and acknowledgement screening from ``rsp_in`` to the ack accept need no work.
-The worst of them, acknowledgement screening, has 1 ns of margin in the speed
-build.
+The worst of them, acknowledgement screening from the response-in event queue
+into the tracker records, has +650 ps by ideal clocks in the speed build.
 
 Layout configuration
 --------------------
