@@ -30,6 +30,8 @@ Command               What it does
 ``make list-tests``   the names of all tests
 ``make model``        the Murphi models in ``dv/formal/murphi``, outside CI
 ``make synth``        synthesis of ``bzd_top`` at the slow corner
+``make gls``          the gate-level tests of the netlist of ``make synth``,
+                      outside CI
 ``make clean``        removes ``build/``
 ====================  ==========================================================
 
@@ -1202,3 +1204,95 @@ not offer for proofs.
 A generation repeats after 256 allocations of one tracker, so an
 acknowledgement delayed that long can be accepted by a later use. The
 duplicate check therefore covers only the use that accepted the original.
+
+Gate-level simulation
+---------------------
+
+``make gls`` runs two tests on the netlist that ``make synth`` wrote
+(``build/synth/bzd_top.v``, or the file that ``GLS_NETLIST`` names). Both use
+the ASAP7 cell models of the flow, read where the flow keeps them, and the
+macro models of ``rtl/sim``. A missing netlist fails the target. It is not part
+of CI, because the harness test alone builds for about five minutes.
+
+======================= ============================= ============================================
+Test                    Simulation                    What must happen
+======================= ============================= ============================================
+``gls_reset``           simulator, four states, every ``rst_n`` is low for two cycles, and in the
+                        register and macro word at X, second the outputs that the specification
+                        cell timing off, one run      holds low in reset are 0. For 800 cycles
+                                                      from the end of reset every control output
+                                                      is 0 or 1. ID reads 0x425A4401 in the first
+                                                      cycle after reset, and STATUS is read every
+                                                      16 cycles, each with ``pready`` 1,
+                                                      ``pslverr`` 0 and known data.
+                                                      ``req_in_ready`` stays low for the 256
+                                                      cycles of the reset walk and rises before
+                                                      the end. A GetS to the empty directory
+                                                      gets a ReadSend E for its requester with
+                                                      generation 1 within 8 cycles, with every
+                                                      field known.
+``gls_top_directed``    simulator, two states from    the six cases of ``top_directed`` pass with
+                        random values, seed 1, as in  the netlist on the harness ports, and every
+                        ``make test``                 output of the netlist equals that of the
+                                                      design in every cycle after reset
+======================= ============================= ============================================
+
+The control outputs are ``req_in_ready``, ``rsp_in_ready``, ``llc_rsp_ready``,
+the valid, head and tail outputs of snoop out and response out,
+``llc_req_valid``, ``pready``, ``pslverr`` and ``irq``. The slice has no
+credit-return output, since the credits of snoop out and response out flow
+into it. Flits and LLC commands must also be known while their valid is high.
+The macro models leave their contents at X in this test because it defines
+``BZD_MACRO_START_X``, so a read of a word that the reset walk has not yet
+written would show.
+
+The harness feeds the reference model from the lookup trace that
+``bzd_trace_mon`` takes inside ``bzd_lookup``, and the netlist does not keep
+that signal. In ``gls_top_directed`` the design therefore runs beside the
+netlist (``dv/gls/bzd_gls_pair.sv``) on the same inputs and supplies the trace,
+while the netlist drives every port that the harness sees. The pair compares
+the control outputs of the two in every cycle after reset, the flits and LLC
+commands while they are valid and ``prdata`` in every access phase, and stops
+the run with ``$error`` at the first difference. The netlist's modules are
+renamed ``bzd_gls_*`` in a copy under ``build/gls`` so that both elaborate
+together.
+
+Results
+^^^^^^^
+
+``make gls`` gave the results below on the full-size balanced netlist of
+``make synth`` (454,364 cells), built into a folder of its own on 8 shared
+cores under a load average near 40.
+
+==================== ======== ========================================= ===========
+Test                 Result   Figures                                   Time
+==================== ======== ========================================= ===========
+``gls_reset``        pass     ``req_in_ready`` high from cycle 256      16 s, build
+                              after reset, ReadSend 6 cycles after the  and run
+                              GetS, 24 APB reads, 800 cycles checked
+``gls_top_directed`` pass     six cases, seed 1, no difference from     1,192 s
+                              the design                                build, 109 s
+                                                                        run
+==================== ======== ========================================= ===========
+
+The harness build took 4 minutes 21 seconds in an earlier run on a less loaded
+machine, and one attempt was stopped by the kernel for lack of memory while
+other builds shared the machine. The whole target took 22 minutes.
+
+Two planted faults show that the checks can fail. With the reset left out of
+a copy of ``tb_bzd_gls_reset``, the four-state run of the RTL reports unknown
+outputs from the first cycle after the start (8,282 errors). In a copy of the
+renamed netlist in which the NOR2 that drives ``irq`` became an OR2, the pair
+stopped at the first cycle after reset with ``irq is 0x1, design 0x0``, and
+the harness reported an output active in reset.
+
+Limits
+^^^^^^
+
+The netlist is simulated with zero delays, since the cell models' specify
+blocks are off and no SDF is read, so these tests check function and the
+known state after reset, not timing. ``gls_top_directed`` runs one seed of one
+group under the simulator only, in two states, and it depends on the design
+for the lookup trace, so a netlist fault that changed only that trace would
+show as a difference at the ports or not at all. ``gls_reset`` sends a single
+request. The reduced-size netlists of layout have not been simulated.

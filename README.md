@@ -82,7 +82,8 @@ and undriven or multiply driven nets), every unit and top-level test under the
 simulator and Verilator, line and branch coverage (doc/coverage.rst), the
 SymbiYosys proofs of the tracker unit and the planted faults of the mutant
 table. `.ci/run` installs what is missing and
-calls it. `make help` lists the other targets: `model` (Murphi) and `synth`.
+calls it. `make help` lists the other targets: `model` (Murphi), `synth` and
+`gls` (gate-level tests of the synthesized netlist, doc/verification.rst).
 
 ## Measured results
 
@@ -105,6 +106,8 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, setup slack +31 ps by the layout estimate, hold +15.3 ps at the fast corner | `make synth` |
 | size | | 454,364 cells, 241,358 um2, 74,351 flip-flops, 64 + 2 macros | `make synth` |
 | flip-flops of bzd_dirarray | at most 20,000 | 10,576 | `make synth` |
+| synthesized netlist, one top-level test | passes | top_directed passes under the simulator, equal to the RTL at every port | `make gls` |
+| synthesized netlist from X, control outputs after reset | known | 0 or 1 in every cycle of 800 after reset, four-state simulator run | `make gls` |
 
 Throughput is measured over whole groups of 64 requests from the 500th decided
 request, with occupancy counted from issue into S1 to the tracker's retirement
