@@ -129,7 +129,7 @@ module tb_bzd_gls_reset;
   // Report one failed check with its cycle
   task automatic fail(input string what);
     errors++;
-    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, what);
+    if (errors <= 20) $error("cycle %0d: %s", cycle, what);
   endtask
 
   // Check every control output at mid-cycle, after the outputs have settled
