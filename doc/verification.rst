@@ -1279,6 +1279,11 @@ The harness build took 4 minutes 21 seconds in an earlier run on a less loaded
 machine, and one attempt was stopped by the kernel for lack of memory while
 other builds shared the machine. The whole target took 22 minutes.
 
+Outside the target, the same build of the pair also ran two other groups with
+seed 1. ``top_registers`` passed in 438 seconds and ``top_reset``, with resets
+in mid-traffic and inside messages, passed in 596 seconds, both with no
+difference from the design.
+
 Two planted faults show that the checks can fail. With the reset left out of
 a copy of ``tb_bzd_gls_reset``, the four-state run of the RTL reports unknown
 outputs from the first cycle after the start (8,282 errors). In a copy of the
