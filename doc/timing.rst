@@ -63,28 +63,28 @@ really has, build for speed into a folder of its own::
     make synth SYNTH_GOAL=speed SYNTH_DIR=build/synth/speed
 
 That build aims at the shortest period that the design can reach and lists the
-paths that set it. At full size with ``JOBS=4`` it took 9 minutes on a shared
-machine, against 3 minutes for the balanced build.
+paths that set it. At full size with ``JOBS=4`` it took 9 to 13 minutes on a
+shared machine, against 3 to 8 minutes for the balanced build.
 
 Results
 -------
 
 The figures below were measured on the RTL of this release by ``make synth``
 (balanced) and by ``make synth SYNTH_GOAL=speed`` (the speed build), each at
-full size with ``JOBS=4``. The speed build gave 477,974 cells and 243,980 um2
-with the same 74,351 flip-flops and 66 macros.
+full size with ``JOBS=4``. The speed build gave 481,259 cells and 244,266 um2
+with the same 74,422 flip-flops and 66 macros.
 
 ========= ============== ========= ============== ============
 Unit      Module         Cells     Area (um2)     Flip-flops
 ========= ============== ========= ============== ============
-ingress   bzd_ingress       33,428        4,900.5        9,212
-dirarray  bzd_dirarray     149,794      198,468.9       10,576
-lookup    bzd_lookup        37,393        5,223.8        6,786
-tracker   bzd_tracker      166,255       23,505.5       34,336
-protocol  bzd_protocol      28,983        4,078.6        6,982
-evict     bzd_evict         34,680        4,643.8        5,609
-csr       bzd_csr            3,822          536.6          850
-total                      454,364      241,358.4       74,351
+ingress   bzd_ingress       33,730        4,934.7        9,217
+dirarray  bzd_dirarray     151,198      198,545.6       10,607
+lookup    bzd_lookup        37,627        5,237.2        6,786
+tracker   bzd_tracker      163,336       23,330.6       34,336
+protocol  bzd_protocol      29,179        4,085.1        6,982
+evict     bzd_evict         34,839        4,649.0        5,609
+csr       bzd_csr            4,048          557.7          885
+total                      453,968      241,340.6       74,422
 ========= ============== ========= ============== ============
 
 The dirarray area includes the macros, which take 176,671 um2 of the total.
@@ -99,18 +99,19 @@ Figure                              Value        Make target
 =================================== ============ =====================
 fakeram7_256x256 macros             64           ``synth``
 fakeregfile_128x64 macros           2            ``synth``
-Setup slack, layout estimate        +31 ps       ``synth``
+Setup slack, layout estimate        +3 ps        ``synth``
 Worst hold slack, fast corner       +15.3 ps     ``synth``
-Shortest period, speed build        1,742 ps     ``synth`` (``SYNTH_GOAL=speed``)
+Shortest period, speed build        1,747 ps     ``synth`` (``SYNTH_GOAL=speed``)
 =================================== ============ =====================
 
-By the layout estimate the latest paths are the request-in error queue count
-to ``rsp_out_flit`` (depth 31, +30 ps) and the S4 loop, from the S5 record
+By the layout estimate the latest paths are the S4 loop, from the S5 record
 through the bypass, the decision table and the count of snoop targets back to
-the S5 record (depth 40, +36 ps). Both are within 100 ps of the clock and are the
-paths to watch at layout.
+the S5 record (depth 43, +3.4 ps), the recovery hold of the tracker through the
+64-way arbiter of the BackInv pacer to its priority mask (depth 41, +12.4 ps),
+and the snoop output from the snoop queue count (depth 27, +22.2 ps). All
+three are within 100 ps of the clock and are the paths to watch at layout.
 
-No path fails at 2.78 ns. Built for speed, the design reaches 1.74 ns by the
+No path fails at 2.78 ns. Built for speed, the design reaches 1.75 ns by the
 layout estimate.
 
 Worst paths
@@ -125,32 +126,33 @@ start in another.
 ========= ================================================ ====== ========= =========
 Unit      Worst path, balanced netlist                     Depth  Balanced  Speed
 ========= ================================================ ====== ========= =========
-ingress   ``req_in_head``, through the request decode and  18     +253 ps   +732 ps
-          validation, to the Error queue
-dirarray  retry-queue state in the tracker, through the    31     -26 ps    +847 ps
+ingress   response event read pointer, through the         29     +64 ps    +767 ps
+          response decode, to the response write queue
+dirarray  retry-queue state in the tracker, through the    34     -56 ps    +670 ps
           issue choice and the S1 read, which blocks a
           drain, to the write-buffer free count
-lookup    S4 region block index, through the bypass, the   44     -208 ps   +683 ps
+lookup    S4 region block index, through the bypass, the   45     -211 ps   +617 ps
           decision table and the count of snoop targets,
           to the acknowledgement count of the S5 record
           (the S4 loop)
-tracker   tracker records, through the follow-up request   49     -76 ps    +650 ps
-          vector and the 64-way round-robin arbiter, to
-          its priority mask
-protocol  tracker active map, through the free-tracker     41     +19 ps    +537 ps
+tracker   search key address, through the region match     39     -249 ps   +756 ps
+          over the trackers, to the search's region wait
+          record
+protocol  tracker active map, through the free-tracker     41     -47 ps    +560 ps
           search, to the snoop queue
-evict     recovery hold of the tracker, through the        37     -176 ps   +736 ps
-          pacer's due test, to its pending-block map
-csr       ``paddr``, through the write decode and the      46     -288 ps   +345 ps
-          counter adder, to the event counters
-outputs   response port descriptor lock, through the       31     +108 ps   +647 ps
+evict     recovery hold of the tracker, through the        41     -326 ps   +510 ps
+          pacer's due test and the 64-way round-robin
+          arbiter, to its priority mask
+csr       ``paddr``, through the write decode and the      38     -303 ps   +474 ps
+          error-count adder, to the error count
+outputs   ingress Error queue read pointer, through the    28     +299 ps   +594 ps
           response arbiter, to ``rsp_out_flit``
 ========= ================================================ ====== ========= =========
 
 The negative balanced figures are not misses. These paths are built as long
 chains to save area, because the layout estimate gives them time, and the
 ideal-clock timer loads their wide nets without the buffers that layout adds.
-The same units have 0.34 ns to 0.85 ns of margin by ideal clocks in the speed
+The same units have 0.47 ns to 0.76 ns of margin by ideal clocks in the speed
 build.
 
 The layout estimate lists the latest paths of each kind. In the balanced
@@ -159,26 +161,22 @@ netlist these are the following.
 =============================================== ======================= ====== =========
 Start                                           End                     Depth  Slack
 =============================================== ======================= ====== =========
-ingress Error queue count                       ``rsp_out_flit``        31     +30.0 ps
-lookup S5 ``decided``                           lookup S5 acknowledge-  40     +35.7 ps
+lookup S5 ``decided``                           lookup S5 acknowledge-  43     +3.4 ps
                                                 ment count
-protocol snoop queue count                      ``snp_out_flit``        28     +49.1 ps
-``rst_n``                                       ``pready``              3      +208.6 ps
-``paddr``                                       csr event counters      46     +336.7 ps
-``rst_n``                                       protocol LLC port       19     +339.7 ps
-                                                pending writes
-``rst_n``                                       ``irq``                 4      +407.9 ps
-``rst_n``                                       ``rsp_out_flit``        7      +413.3 ps
+tracker recovery hold                           evict pacer arbiter     41     +12.4 ps
+                                                priority mask
+protocol snoop queue count                      ``snp_out_flit``        27     +22.2 ps
+``rst_n``                                       ``rsp_out_flit``        9      +106.4 ps
+``paddr``                                       csr error count         38     +364.7 ps
 =============================================== ======================= ====== =========
 
-In the speed build the S4 loop sets the period: 0 ps at 1,742 ps, depth 43,
+In the speed build the S4 loop sets the period: 0 ps at 1,747 ps, depth 43,
 from the S5 ``decided`` flag through the bypass, the decision table and the
 population count of the 128 snoop targets to the acknowledgement count of the
 S5 record. It is followed by the response output from the read pointer of the
-ingress Error queue (+42.2 ps, depth 17), the snoop output from the paced
-BackInv offer of the evict unit (+49.9 ps, depth 21), the csr event counters
-from ``paddr`` (+157.5 ps, depth 37), and the ready outputs and ``irq`` from
-the reset (+260.1 ps to ``pready`` and more).
+ingress Error queue (+31.2 ps, depth 17), the csr event counters from
+``paddr`` (+191.0 ps, depth 34), and the ready outputs and ``irq`` from the
+reset (+274.2 ps to ``pready`` and more).
 
 The worst hold path runs from the APB read-data register to ``prdata`` and
 meets by 15.3 ps with ideal clocks. Inside the dirarray the worst hold path is a
@@ -204,7 +202,7 @@ across the die, which is where layout adds the most wire on a die of about
    ``bzd_evict``, the new-way choice and the pseudo-LRU touch encoder, back to
    the S5 record. Its latest branch now ends at the acknowledgement count of
    the S5 record, the population count of the 128 snoop targets that the table
-   chose: +35.7 ps at depth 40 by the layout estimate in the balanced build,
+   chose: +3.4 ps at depth 43 by the layout estimate in the balanced build,
    and the path that sets the period of the speed build (depth 43). The loop
    runs from lookup into protocol, back into lookup, into evict and back into
    lookup. Fixes:
@@ -230,18 +228,18 @@ across the die, which is where layout adds the most wire on a die of about
    queue count or the paced BackInv offer of the evict pacer, through the
    round-robin grant, the descriptor select, the lowest-target search over the
    128-bit target map, the target encoder, the header build and the credit
-   test, to ``snp_out_flit``. Balanced +49.1 ps at depth 28 by the layout
-   estimate, and +49.9 ps from the paced BackInv offer in the speed build
-   (depth 21). The output delay leaves 75% of the cycle for this path. To fix it, keep the next target of the granted descriptor registered
+   test, to ``snp_out_flit``. Balanced +22.2 ps at depth 27 by the layout
+   estimate. In the speed build it is not among the latest paths, and the
+   snoop port outputs have +594 ps by ideal clocks. The output delay leaves 75% of the cycle for this path. To fix it, keep the next target of the granted descriptor registered
    (one-hot and encoded), updated at each send from the remaining targets,
    and register the port outputs. An output register adds one cycle to the
    first snoop flit, which the spare cycle of the 8-cycle budget covers.
 
 #. Response output port (protocol). From the port's descriptor lock and the
    ingress Error queue, through the round-robin choice among decisions,
-   follow-ups and Errors, to ``rsp_out_flit``. Balanced +30.0 ps at depth 31
-   by the layout estimate, and +42.2 ps in the speed build (depth 17).
-   As for the snoop port, arbitrate from registered non-empty flags and
+   follow-ups and Errors, to ``rsp_out_flit``. Balanced +299 ps at depth 28
+   by ideal clocks, no longer among the latest paths of the layout estimate,
+   and +31.2 ps in the speed build (depth 17). As for the snoop port, arbitrate from registered non-empty flags and
    register the port outputs.
 
 #. Write-buffer drain to the way macros (dirarray). From the registered
@@ -267,7 +265,8 @@ across the die, which is where layout adds the most wire on a die of about
    the follow-up and retire request vectors into the 64-way round-robin
    arbiters, whose grant feeds a 64-bit subtraction for the next mask. The
    same arbiter in the BackInv pacer is the worst path of the evict unit,
-   -334 ps by ideal clocks at depth 41. To fix it, register the request
+   -326 ps by ideal clocks at depth 41 and +12.4 ps by the layout estimate.
+   To fix it, register the request
    vectors, and build the 64-way arbiter in ``bzd_arb_rr`` as eight groups of
    eight with a one-hot group select and a prefix-OR mask update. The change
    to ``bzd_arb_rr`` also shortens the 64-way arbiter of the BackInv pacer. A
@@ -277,8 +276,8 @@ across the die, which is where layout adds the most wire on a die of about
 #. APB writes into the counters and error log (csr). From ``paddr`` through the
    register decode, the clear select in front of the 32-bit add, the add of
    the arrivals and the saturation, to the error count and the event
-   counters. Balanced -288 ps by ideal clocks at depth 46, estimate +336.7 ps,
-   speed +157.5 ps at 1,742 ps. To fix it, compute the sum from the register alone and
+   counters. Balanced -303 ps by ideal clocks at depth 38, estimate +364.7 ps,
+   speed +191.0 ps at 1,747 ps. To fix it, compute the sum from the register alone and
    apply the clear in the final select (the arrivals when cleared, else the
    saturated sum), and decode ``paddr`` in the APB setup phase into a
    registered one-hot select for the access phase.
@@ -291,15 +290,16 @@ across the die, which is where layout adds the most wire on a die of about
    as well. To fix it, drive each ready from registered state alone, for example by
    accepting a head only while a block buffer is free, whatever its opcode.
 
-The reset to ``pready`` and the other ready outputs (3 to 7 cells) also runs
+The reset to ``pready`` and the other ready outputs (3 to 9 cells) also runs
 from an input to an output. It is kept combinational on purpose, since no port
-may accept a transfer in the first cycle of reset. Its worst is +208.6 ps in
-the balanced netlist and +260.1 ps in the speed build, both to ``pready``.
+may accept a transfer in the first cycle of reset. Its worst is +106.4 ps in
+the balanced netlist (to ``rsp_out_flit``, 9 cells) and +274.2 ps in the speed
+build (to ``pready``).
 
 The SECDED trees of the directory array, the tracker and retry-queue search,
 and acknowledgement screening from ``rsp_in`` to the ack accept need no work.
 The worst of them, acknowledgement screening from the response-in event queue
-into the tracker records, has +650 ps by ideal clocks in the speed build.
+into the tracker records, has +756 ps by ideal clocks in the speed build.
 
 Layout configuration
 --------------------

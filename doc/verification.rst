@@ -1350,28 +1350,30 @@ Results
 ^^^^^^^
 
 ``make gls`` gave the results below on the full-size balanced netlist of
-``make synth`` (454,364 cells), built into a folder of its own on 8 shared
-cores under a load average near 40.
+``make synth`` (453,968 cells) with ``BUILD_JOBS=1``, built into a folder of
+its own on 8 shared cores while the speed build of synthesis ran beside it.
 
 ==================== ======== ========================================= ===========
 Test                 Result   Figures                                   Time
 ==================== ======== ========================================= ===========
-``gls_reset``        pass     ``req_in_ready`` high from cycle 256      16 s, build
+``gls_reset``        pass     ``req_in_ready`` high from cycle 256      15 s, build
                               after reset, ReadSend 6 cycles after the  and run
                               GetS, 24 APB reads, 800 cycles checked
-``gls_top_directed`` pass     six cases, seed 1, no difference from     1,192 s
-                              the design                                build, 109 s
-                                                                        run
+``gls_top_directed`` pass     six cases, seed 1, no difference from     352 s build,
+                              the design                                366 s run
 ==================== ======== ========================================= ===========
 
-The harness build took 4 minutes 21 seconds in an earlier run on a less loaded
-machine, and one attempt was stopped by the kernel for lack of memory while
-other builds shared the machine. The whole target took 22 minutes.
+The whole target took 12 minutes 24 seconds. On the netlist of the
+RTL before the ECC log fields and the answers judged at arrival (454,364
+cells) both tests also passed, with a harness build of
+1,192 seconds and a run of 109 seconds under a load average near 40, after
+one attempt had been stopped by the kernel for lack of memory while other
+builds shared the machine.
 
-Outside the target, the same build of the pair also ran two other groups with
-seed 1. ``top_registers`` passed in 438 seconds and ``top_reset``, with resets
-in mid-traffic and inside messages, passed in 596 seconds, both with no
-difference from the design.
+Outside the target, the build of the pair for that earlier netlist also ran
+two other groups with seed 1. ``top_registers`` passed in 438 seconds and
+``top_reset``, with resets in mid-traffic and inside messages, passed in 596
+seconds, both with no difference from the design.
 
 Two planted faults show that the checks can fail. With the reset left out of
 a copy of ``tb_bzd_gls_reset``, the four-state run of the RTL reports unknown

@@ -103,9 +103,9 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | compression, block-only mode, same trace | some | 16,384 | `make test-top_compress` |
 | line and branch coverage of the RTL | 90% each | 99.5% of lines, 99.1% of branches (doc/coverage.rst) | `make coverage` |
 | longest acknowledgement delay in any test | 511 cycles (specification) | 507 cycles | `make test` |
-| clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, setup slack +31 ps by the layout estimate, hold +15.3 ps at the fast corner | `make synth` |
-| size | | 454,364 cells, 241,358 um2, 74,351 flip-flops, 64 + 2 macros | `make synth` |
-| flip-flops of bzd_dirarray | at most 20,000 | 10,576 | `make synth` |
+| clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, setup slack +3 ps by the layout estimate, hold +15.3 ps at the fast corner | `make synth` |
+| size | | 453,968 cells, 241,341 um2, 74,422 flip-flops, 64 + 2 macros | `make synth` |
+| flip-flops of bzd_dirarray | at most 20,000 | 10,607 | `make synth` |
 | synthesized netlist, one top-level test | passes | top_directed passes under the simulator, equal to the RTL at every port | `make gls` |
 | synthesized netlist from X, control outputs after reset | known | 0 or 1 in every cycle of 800 after reset, four-state simulator run | `make gls` |
 
