@@ -7,12 +7,31 @@ BUILD := build
 JOBS ?= $(shell nproc)
 BUILD_JOBS ?= 2
 
+# Compiler cache for the C++ that Verilator writes, kept under the build folder. Identical files, such as the
+# runtime library of every test and the testbench shared by two tests, then compile once. ccache keys each object
+# on the compiler, its options and the contents of the source and of every header it reads, so a changed source
+# is always compiled again. Paths under the repository are hashed as relative ones, so that the copies of the
+# mutant runs share the cache.
+CCACHE ?= $(shell command -v ccache 2> /dev/null)
+ifneq ($(CCACHE),)
+export OBJCACHE := $(CCACHE)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_MAXSIZE ?= 10G
+CCACHE_ZERO := $(CCACHE) --zero-stats > /dev/null
+CCACHE_STATS := echo "Compiler cache in $(CCACHE_DIR):"; $(CCACHE) --show-stats
+else
+CCACHE_ZERO := echo "ccache is not installed, so every build compiles all of its C++"
+CCACHE_STATS := true
+endif
+
 TOP := bzd_top
 RTL_LIST := rtl/bzd.f
 SIM_LIST := rtl/bzd_sim.f
 CHK_LIST := rtl/bzd_chk.f
 SDC := syn/bzd.sdc
 
+include rtl/sizes.mk
 include tools/tools.mk
 
 VERILATOR ?= verilator
@@ -47,17 +66,20 @@ LIB_BUILDS := \
   bzd_secded_fix/DATA_W=129 \
   bzd_ram_sp/WORDS=64/WIDTH=32 \
   bzd_ram_sp/WORDS=256/WIDTH=206 \
+  bzd_ram_sp/WORDS=32/WIDTH=256 \
+  bzd_ram_sp/WORDS=16/WIDTH=256 \
   bzd_ram_sp/WORDS=1024/WIDTH=300 \
   bzd_ram_1r1w/WORDS=64/WIDTH=32 \
   bzd_ram_1r1w/WORDS=1024/WIDTH=15 \
-  bzd_ram_1r1w/WORDS=256/WIDTH=100
+  bzd_ram_1r1w/WORDS=256/WIDTH=100 \
+  bzd_ram_1r1w/WORDS=16/WIDTH=64
 
 # Expand one library build into its top and parameter words for the shell loops below
 split_build = top=$${build%%/*}; params=$${build\#*/}; params=$${params//\// }
 
 help:
 	@echo "Targets:"
-	@echo "  ci           lint, elab, test, coverage, formal-ci and mutants-ci, as CI runs them"
+	@echo "  ci           lint, elab, test, coverage, formal-ci and mutants-ci side by side, with their times"
 	@echo "  lint         Verilator -Wall and slang on the design, its checkers and the library"
 	@echo "  elab         synthesis lint of the design and the library"
 	@echo "  test         every unit and top-level test under the simulator and Verilator"
@@ -69,20 +91,35 @@ help:
 	@echo "  mutants      planted one-line faults against their tests (doc/mutants.rst)"
 	@echo "  mutants-check  every mutant applies to a copy and builds"
 	@echo "  mutants-ci   every row of the mutant table against the results of make test"
-	@echo "  synth        synthesis of $(TOP) at the slow corner"
+	@echo "  synth        synthesis of $(TOP) at the slow corner, at the size SIZE gives"
 	@echo "  gls          gate-level tests of the synthesized netlist (outside CI)"
 	@echo "  clean        remove $(BUILD)/"
 	@echo "Variables: JOBS=$(JOBS) BUILD_JOBS=$(BUILD_JOBS) SEEDS (overrides every test's seeds)"
+	@echo "  SIZE=$(SIZE) (one of $(SIZES)) selects the build size of synthesis and the proofs,"
+	@echo "  and limits lint and elab to that size when given"
 
-# Run every CI step, the mutants last since they judge each test from the results of make test
+# Run every CI stage, side by side where they do not depend on each other. Each stage keeps its own log and
+# result under $(CI_DIR), and the summary prints the time of each. The mutants judge each test from the results
+# that make test left, so they start once test ends.
+CI_DIR := $(BUILD)/ci
+CI_STAGES := lint elab test coverage formal-ci mutants-ci
+CI_FORMAL_JOBS ?= 3
+
 ci:
-	@status=0; \
-	$(MAKE) --no-print-directory -k lint elab || status=1; \
-	$(MAKE) --no-print-directory test || status=1; \
-	$(MAKE) --no-print-directory coverage || status=1; \
-	$(MAKE) --no-print-directory formal-ci || status=1; \
-	$(MAKE) --no-print-directory mutants-ci || status=1; \
-	exit $$status
+	@rm -rf $(CI_DIR)
+	@mkdir -p $(CI_DIR)
+	@date +%s > $(CI_DIR)/start
+	@$(CCACHE_ZERO)
+	@$(MAKE) --no-print-directory $(addprefix ci-stage-,$(CI_STAGES))
+	@$(CCACHE_STATS)
+	@dv/scripts/ci_summary $(CI_DIR) $(CI_STAGES)
+
+ci-stage-%: FORCE
+	@dv/scripts/ci_stage $* $(CI_DIR) $(MAKE) --no-print-directory $* $(ci_stage_$*_VARS)
+
+ci-stage-mutants-ci: ci-stage-test
+
+ci_stage_formal-ci_VARS = FORMAL_JOBS=$(CI_FORMAL_JOBS)
 
 # Lint
 
@@ -98,14 +135,18 @@ lint-lib:
 	    $(LIB_SOURCES) $(LIB_MODELS) $(LIB_CHECKERS); \
 	done
 
-lint-design: require-rtl-list
-	@echo "LINT $(TOP) design"
-	@$(VERILATOR_LINT) --quiet --top-module $(TOP) $(call list_flags,$(wildcard $(SIM_LIST)) $(RTL_LIST))
-	@$(SLANG_LINT) --top $(TOP) $(call list_flags,$(wildcard $(SIM_LIST)) $(RTL_LIST))
-	@echo "LINT $(TOP) design with checkers"
-	@$(VERILATOR_LINT) --quiet --top-module $(TOP) \
+lint-design: $(CHECK_SIZES:%=lint-design-%)
+
+$(SIZES:%=lint-design-%): lint-design-%: require-rtl-list
+	@echo "LINT $(TOP) design, $* size"
+	@$(VERILATOR_LINT) --quiet --top-module $(TOP) $(call size_defines,$*) \
+	  $(call list_flags,$(wildcard $(SIM_LIST)) $(RTL_LIST))
+	@$(SLANG_LINT) --top $(TOP) $(call size_defines,$*) $(call list_flags,$(wildcard $(SIM_LIST)) $(RTL_LIST))
+	@echo "LINT $(TOP) design with checkers, $* size"
+	@$(VERILATOR_LINT) --quiet --top-module $(TOP) $(call size_defines,$*) \
 	  $(call list_flags,$(wildcard $(SIM_LIST)) $(RTL_LIST) $(wildcard $(CHK_LIST)))
-	@$(SLANG_LINT) --top $(TOP) $(call list_flags,$(wildcard $(SIM_LIST)) $(RTL_LIST) $(wildcard $(CHK_LIST)))
+	@$(SLANG_LINT) --top $(TOP) $(call size_defines,$*) \
+	  $(call list_flags,$(wildcard $(SIM_LIST)) $(RTL_LIST) $(wildcard $(CHK_LIST)))
 
 require-rtl-list:
 	@test -f $(RTL_LIST) || { echo "$(RTL_LIST) is missing, so the design cannot be checked"; exit 1; }
@@ -121,9 +162,11 @@ elab-lib:
 	  $(call synth_lint,$$top,$$(printf -- '-G %s ' $$params) $(LIB_SOURCES)); \
 	done
 
-elab-design: require-rtl-list
-	@echo "ELAB $(TOP)"
-	@$(call synth_lint,$(TOP),-f $(RTL_LIST))
+elab-design: $(CHECK_SIZES:%=elab-design-%)
+
+$(SIZES:%=elab-design-%): elab-design-%: require-rtl-list
+	@echo "ELAB $(TOP), $* size"
+	@$(call synth_lint,$(TOP),$(call size_defines,$*) -f $(RTL_LIST))
 
 # Tests. Each dv/*/tests.mk and dv/unit/*/tests.mk adds its tests to TESTS.
 
@@ -163,7 +206,7 @@ $(TEST_DIR)/%/sim/results: FORCE
 
 $(TEST_DIR)/%/verilator/results: FORCE
 	@dv/scripts/run_test $* verilator $(@D) "$(call test_seeds,$*)" \
-	  "$(VERILATOR) $(if $($*_CPP),--cc --exe --build $(abspath $($*_CPP)),--binary --timing) $(VERILATOR_TEST_FLAGS) --top-module $($*_TOP) --Mdir $(@D)/obj -o sim $($*_FLAGS) $($*_SOURCES)" \
+	  "$(VERILATOR) $(if $($*_CPP),--cc --exe --build $(abspath $($*_CPP)),--binary --timing) $(VERILATOR_TEST_FLAGS) --top-module $($*_TOP) --Mdir $(@D)/obj -o sim $($*_FLAGS) $($*_VERILATOR_FLAGS) $($*_SOURCES)" \
 	  "$(@D)/obj/sim $(VERILATOR_RUN_FLAGS) +verilator+seed+{seed} $($*_ARGS)"
 
 # Protocol models, outside CI
@@ -174,7 +217,7 @@ include dv/formal/sby/formal.mk
 
 # Synthesis of the full design
 
-SYNTH_DIR := $(BUILD)/synth
+SYNTH_DIR := $(BUILD)/synth$(if $(filter-out full,$(SIZE)),-$(SIZE))
 
 synth:
 	@missing=""; for input in $(RTL_LIST) $(SDC) $(SYNTH_INPUTS); do \
@@ -182,7 +225,7 @@ synth:
 	done; \
 	if [[ -n $$missing ]]; then echo "synth: missing inputs:$$missing"; exit 1; fi
 	@mkdir -p $(SYNTH_DIR)
-	@set -o pipefail; $(call synth_run,$(TOP),$(SDC),$(SYNTH_DIR)/$(TOP).v,-f $(RTL_LIST)) 2>&1 | \
+	@set -o pipefail; $(call synth_run,$(TOP),$(SDC),$(SYNTH_DIR)/$(TOP).v,$(SIZE_DEFINES) -f $(RTL_LIST)) 2>&1 | \
 	  tee $(SYNTH_DIR)/synth.log
 
 # Gate-level tests of the netlist, outside CI
@@ -194,4 +237,5 @@ clean:
 FORCE:
 
 .PHONY: help ci lint lint-lib lint-design require-rtl-list elab elab-lib elab-design test list-tests \
+  $(SIZES:%=lint-design-%) $(SIZES:%=elab-design-%) \
   model synth clean FORCE

@@ -58,6 +58,7 @@ module bzd_lookup_decide
   logic hit_recover;
   logic [NUM_WAYS-1:0] ahead_locks;
   logic conflict;
+  logic alloc_slot;
   bzd_wait_t conflict_cond;
   logic need_new;
   logic empties_hit;
@@ -99,6 +100,7 @@ module bzd_lookup_decide
   bzd_entry_t mod_entry;
   bzd_entry_t ext_entry;
   logic [NUM_CORES-1:0] sharers_left;
+  logic [NUM_CORES-1:0] sharers_added;
   logic [GROUP_BLOCKS-1:0] blocks_left;
   logic keeps_block;
   logic [NUM_WAYS-1:0] mod_way;
@@ -135,27 +137,21 @@ module bzd_lookup_decide
   assign conflict = s4.conflict.hit || hit_alloc_req || hit_alloc_evict || hit_recover || hit_park
       || hit_fold;
 
+  // Pick the tracker of the decision in S5 that the request waits on. Only a WAIT_TRACKER wait
+  // reads the tracker and generation, so the other waits carry the slot's values unread.
+  assign alloc_slot = !hit_alloc_req && hit_alloc_evict;
+
   always_comb begin
-    conflict_cond = '0;
-    conflict_cond.set = s4.key.set;
+    conflict_cond.kind = WAIT_NONE;
+    conflict_cond.tid  = alloc_tid[alloc_slot];
+    conflict_cond.gen  = alloc_gen[alloc_slot];
+    conflict_cond.set  = s4.key.set;
     if (s4.conflict.hit) begin
       conflict_cond = s4.conflict.cond;
-    end else if (hit_alloc_req) begin
+    end else if (hit_alloc_req || hit_alloc_evict || hit_recover) begin
       conflict_cond.kind = WAIT_TRACKER;
-      conflict_cond.tid  = alloc_tid[0];
-      conflict_cond.gen  = alloc_gen[0];
-    end else if (hit_alloc_evict) begin
-      conflict_cond.kind = WAIT_TRACKER;
-      conflict_cond.tid  = alloc_tid[1];
-      conflict_cond.gen  = alloc_gen[1];
-    end else if (hit_recover) begin
-      conflict_cond.kind = WAIT_TRACKER;
-      conflict_cond.tid  = alloc_tid[0];
-      conflict_cond.gen  = alloc_gen[0];
     end else if (hit_park) begin
       conflict_cond = s5.park_cond;
-    end else begin
-      conflict_cond.kind = WAIT_NONE;
     end
   end
 
@@ -255,29 +251,23 @@ module bzd_lookup_decide
   assign park = s4.valid && (conflict || no_way || short || recover_need);
 
   always_comb begin
-    park_cond = '0;
-    park_cond.set = s4.key.set;
+    park_cond.kind = WAIT_FREE;
+    park_cond.tid  = alloc_tid[0];
+    park_cond.gen  = alloc_gen[0];
+    park_cond.set  = s4.key.set;
     if (conflict) begin
       park_cond = conflict_cond;
     end else if (in_recovery) begin
       park_cond.kind = WAIT_TRACKER;
-      park_cond.tid  = alloc_tid[0];
-      park_cond.gen  = alloc_gen[0];
     end else if (recover_need) begin
       park_cond.kind = WAIT_NONE;
     end else if (no_way) begin
       park_cond.kind = WAIT_SET;
-    end else begin
-      park_cond.kind = WAIT_FREE;
     end
 
     // Short of a recovery tracker, wait for free trackers even beside a lock, so that the
     // retry brings two credits
-    if (recover_short) begin
-      park_cond = '0;
-      park_cond.set  = s4.key.set;
-      park_cond.kind = WAIT_FREE;
-    end
+    if (recover_short) park_cond.kind = WAIT_FREE;
   end
 
   // New entries
@@ -291,7 +281,7 @@ module bzd_lookup_decide
       private_entry.key.fmt = FMT_BLOCK;
       private_entry.key.tag = s4.key.tag;
       private_entry.body.state = BST_EM;
-      private_entry.body.vec = requester_bit;
+      private_entry.body.vec = bzd_sharer_vec(requester_bit);
     end else begin
       private_entry.key.fmt = FMT_REGION;
       private_entry.key.tag = s4.key.tag & lkp_upper_mask(rlog);
@@ -305,28 +295,29 @@ module bzd_lookup_decide
     pair_entry.key.fmt = FMT_BLOCK;
     pair_entry.key.tag = s4.key.tag;
     pair_entry.body.state = BST_S;
-    pair_entry.body.vec = lkp_core_bit(cls.hit_owner) | requester_bit;
+    pair_entry.body.vec = bzd_sharer_vec(lkp_core_bit(cls.hit_owner) | requester_bit);
   end
 
   // Update of the hit entry
-  assign sharers_left = hit_entry.body.vec & ~requester_bit;
-  assign blocks_left  = bzd_presence(hit_entry.body) & ~block_bit;
+  assign sharers_left  = bzd_sharers(hit_entry.body) & ~requester_bit;
+  assign sharers_added = bzd_sharers(hit_entry.body) | requester_bit;
+  assign blocks_left   = bzd_presence(hit_entry.body) & ~block_bit;
 
   always_comb begin
     mod_entry = hit_entry;
     case (dec.hit_action)
-      HACT_ADD_SHARER: mod_entry.body.vec = hit_entry.body.vec | requester_bit;
+      HACT_ADD_SHARER: mod_entry.body.vec = bzd_sharer_vec(sharers_added);
       HACT_REMOVE_SHARER: begin
-        mod_entry.body.vec = sharers_left;
+        mod_entry.body.vec = bzd_sharer_vec(sharers_left);
         if (sharers_left == '0) mod_entry = '0;
       end
       HACT_TO_EM: begin
         mod_entry.body.state = BST_EM;
-        mod_entry.body.vec   = requester_bit;
+        mod_entry.body.vec   = bzd_sharer_vec(requester_bit);
       end
       HACT_TO_S_PAIR: begin
         mod_entry.body.state = BST_S;
-        mod_entry.body.vec   = hit_entry.body.vec | requester_bit;
+        mod_entry.body.vec   = bzd_sharer_vec(sharers_added);
       end
       HACT_INVALIDATE: mod_entry = '0;
       HACT_CLEAR_BIT: begin

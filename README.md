@@ -85,6 +85,11 @@ table. `.ci/run` installs what is missing and
 calls it. `make help` lists the other targets: `model` (Murphi), `synth` and
 `gls` (gate-level tests of the synthesized netlist, doc/verification.rst).
 
+Lint and elab run at the full size and at the reduced proof and layout sizes
+of `rtl/sizes.mk`. `SIZE=proof` or `SIZE=layout` selects a reduced build for
+synthesis and the proofs (microarchitecture document, section "Build sizes").
+Every test and every figure below is at the full size unless its row names another.
+
 ## Measured results
 
 Figures are from seed 1 under Verilator unless the target says otherwise.
@@ -105,6 +110,7 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | longest acknowledgement delay in any test | 511 cycles (specification) | 507 cycles | `make test` |
 | clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, setup slack +3 ps by the layout estimate, hold +15.3 ps at the fast corner | `make synth` |
 | size | | 453,968 cells, 241,341 um2, 74,422 flip-flops, 64 + 2 macros | `make synth` |
+| size of the layout build (16 cores, 8 trackers, 128 sets, 8 retry entries) | | 166,216 cells, 199,366 um2, 27,040 flip-flops, 64 macros, setup slack +9 ps by the layout estimate | `make synth SIZE=layout` |
 | flip-flops of bzd_dirarray | at most 20,000 | 10,607 | `make synth` |
 | synthesized netlist, one top-level test | passes | top_directed passes under the simulator, equal to the RTL at every port | `make gls` |
 | synthesized netlist from X, control outputs after reset | known | 0 or 1 in every cycle of 800 after reset, four-state simulator run | `make gls` |
@@ -116,10 +122,6 @@ request over the window. Layout (`make pnr`) has not been run.
 
 ## Known issues
 
-- The mutant `m12` survives: it changes only the tracker and generation
-  recorded for a park that waits on nothing, which no port shows. No
-  equivalence proof has finished, and both waivers of the mutant table are
-  taken (doc/mutants.rst).
 - A Put waits behind a GetS, GetM or Upgrade that request in holds for a
   tracker credit, so its first flit can come later than 8 cycles while every
   tracker is in use (design review C7).
