@@ -72,19 +72,22 @@ Results
 The figures below were measured on the RTL of this release by ``make synth``
 (balanced) and by ``make synth SYNTH_GOAL=speed`` (the speed build), each at
 full size with ``JOBS=4``. The speed build gave 481,259 cells and 244,266 um2
-with the same 74,422 flip-flops and 66 macros.
+with the same 74,422 flip-flops and 66 macros. It was last run before the build
+sizes of ``rtl/sizes.mk`` joined the RTL and was not repeated, so its figures
+(the shortest period and the Speed column below) can differ by a few
+picoseconds on this release. The balanced figures are from this release.
 
 ========= ============== ========= ============== ============
 Unit      Module         Cells     Area (um2)     Flip-flops
 ========= ============== ========= ============== ============
-ingress   bzd_ingress       33,730        4,934.7        9,217
-dirarray  bzd_dirarray     151,198      198,545.6       10,607
-lookup    bzd_lookup        37,627        5,237.2        6,786
-tracker   bzd_tracker      163,336       23,330.6       34,336
-protocol  bzd_protocol      29,179        4,085.1        6,982
-evict     bzd_evict         34,839        4,649.0        5,609
-csr       bzd_csr            4,048          557.7          885
-total                      453,968      241,340.6       74,422
+ingress   bzd_ingress       33,743        4,932.4        9,217
+dirarray  bzd_dirarray     151,761      198,630.7       10,607
+lookup    bzd_lookup        37,387        5,221.4        6,786
+tracker   bzd_tracker      163,569       23,338.4       34,336
+protocol  bzd_protocol      28,883        4,070.1        6,982
+evict     bzd_evict         34,823        4,631.9        5,609
+csr       bzd_csr            4,023          558.0          885
+total                      454,199      241,383.4       74,422
 ========= ============== ========= ============== ============
 
 The dirarray area includes the macros, which take 176,671 um2 of the total.
@@ -99,17 +102,18 @@ Figure                              Value        Make target
 =================================== ============ =====================
 fakeram7_256x256 macros             64           ``synth``
 fakeregfile_128x64 macros           2            ``synth``
-Setup slack, layout estimate        +3 ps        ``synth``
+Setup slack, layout estimate        +7 ps        ``synth``
 Worst hold slack, fast corner       +15.3 ps     ``synth``
 Shortest period, speed build        1,747 ps     ``synth`` (``SYNTH_GOAL=speed``)
 =================================== ============ =====================
 
 By the layout estimate the latest paths are the S4 loop, from the S5 record
 through the bypass, the decision table and the count of snoop targets back to
-the S5 record (depth 43, +3.4 ps), the recovery hold of the tracker through the
-64-way arbiter of the BackInv pacer to its priority mask (depth 41, +12.4 ps),
-and the snoop output from the snoop queue count (depth 27, +22.2 ps). All
-three are within 100 ps of the clock and are the paths to watch at layout.
+the S5 record (depth 45, +7.0 ps), the response output from the response queue
+count (depth 28, +18.8 ps), the write-buffer drain to the write data of the way
+macros (depth 15, +27.7 ps) and the snoop output from the snoop queue count
+(depth 29, +63.8 ps). All are within 100 ps of the clock and are the paths to
+watch at layout.
 
 No path fails at 2.78 ns. Built for speed, the design reaches 1.75 ns by the
 layout estimate.
@@ -126,27 +130,25 @@ start in another.
 ========= ================================================ ====== ========= =========
 Unit      Worst path, balanced netlist                     Depth  Balanced  Speed
 ========= ================================================ ====== ========= =========
-ingress   response event read pointer, through the         29     +64 ps    +767 ps
+ingress   response event read pointer, through the         32     -74 ps    +767 ps
           response decode, to the response write queue
-dirarray  retry-queue state in the tracker, through the    34     -56 ps    +670 ps
-          issue choice and the S1 read, which blocks a
-          drain, to the write-buffer free count
-lookup    S4 region block index, through the bypass, the   45     -211 ps   +617 ps
+dirarray  write-buffer lane probe, through the lane        30     -12 ps    +670 ps
+          match, to the event key of the array
+lookup    S4 region block index, through the bypass, the   45     -244 ps   +617 ps
           decision table and the count of snoop targets,
           to the acknowledgement count of the S5 record
           (the S4 loop)
-tracker   search key address, through the region match     39     -249 ps   +756 ps
-          over the trackers, to the search's region wait
-          record
-protocol  tracker active map, through the free-tracker     41     -47 ps    +560 ps
+tracker   response event read pointer of the ingress,      34     -388 ps   +756 ps
+          through acknowledgement screening, to the
+          tracker records
+protocol  tracker active map, through the free-tracker     44     +120 ps   +560 ps
           search, to the snoop queue
-evict     recovery hold of the tracker, through the        41     -326 ps   +510 ps
-          pacer's due test and the 64-way round-robin
-          arbiter, to its priority mask
-csr       ``paddr``, through the write decode and the      38     -303 ps   +474 ps
-          error-count adder, to the error count
-outputs   ingress Error queue read pointer, through the    28     +299 ps   +594 ps
-          response arbiter, to ``rsp_out_flit``
+evict     recovery hold of the tracker, through the        40     -449 ps   +510 ps
+          pacer's due test, to its pending-block map
+csr       ``paddr``, through the write decode and the      46     -289 ps   +474 ps
+          counter adder, to the event counters
+outputs   response queue count, through the response       28     +62 ps    +594 ps
+          arbiter, to ``rsp_out_flit``
 ========= ================================================ ====== ========= =========
 
 The negative balanced figures are not misses. These paths are built as long
@@ -161,13 +163,14 @@ netlist these are the following.
 =============================================== ======================= ====== =========
 Start                                           End                     Depth  Slack
 =============================================== ======================= ====== =========
-lookup S5 ``decided``                           lookup S5 acknowledge-  43     +3.4 ps
+lookup S5 ``decided``                           lookup S5 acknowledge-  45     +7.0 ps
                                                 ment count
-tracker recovery hold                           evict pacer arbiter     41     +12.4 ps
-                                                priority mask
-protocol snoop queue count                      ``snp_out_flit``        27     +22.2 ps
-``rst_n``                                       ``rsp_out_flit``        9      +106.4 ps
-``paddr``                                       csr error count         38     +364.7 ps
+protocol response queue count                   ``rsp_out_flit``        28     +18.8 ps
+dirarray write-buffer drain pick                way macro write data    15     +27.7 ps
+protocol snoop queue count                      ``snp_out_flit``        29     +63.8 ps
+``rst_n``                                       way macro address       17     +265.0 ps
+``rst_n``                                       ``pready``              3      +274.9 ps
+``rst_n``                                       ``rsp_out_flit``        8      +276.3 ps
 =============================================== ======================= ====== =========
 
 In the speed build the S4 loop sets the period: 0 ps at 1,747 ps, depth 43,
@@ -202,7 +205,7 @@ across the die, which is where layout adds the most wire on a die of about
    ``bzd_evict``, the new-way choice and the pseudo-LRU touch encoder, back to
    the S5 record. Its latest branch now ends at the acknowledgement count of
    the S5 record, the population count of the 128 snoop targets that the table
-   chose: +3.4 ps at depth 43 by the layout estimate in the balanced build,
+   chose: +7.0 ps at depth 45 by the layout estimate in the balanced build,
    and the path that sets the period of the speed build (depth 43). The loop
    runs from lookup into protocol, back into lookup, into evict and back into
    lookup. Fixes:
@@ -228,7 +231,7 @@ across the die, which is where layout adds the most wire on a die of about
    queue count or the paced BackInv offer of the evict pacer, through the
    round-robin grant, the descriptor select, the lowest-target search over the
    128-bit target map, the target encoder, the header build and the credit
-   test, to ``snp_out_flit``. Balanced +22.2 ps at depth 27 by the layout
+   test, to ``snp_out_flit``. Balanced +63.8 ps at depth 29 by the layout
    estimate. In the speed build it is not among the latest paths, and the
    snoop port outputs have +594 ps by ideal clocks. The output delay leaves 75% of the cycle for this path. To fix it, keep the next target of the granted descriptor registered
    (one-hot and encoded), updated at each send from the remaining targets,
@@ -237,16 +240,16 @@ across the die, which is where layout adds the most wire on a die of about
 
 #. Response output port (protocol). From the port's descriptor lock and the
    ingress Error queue, through the round-robin choice among decisions,
-   follow-ups and Errors, to ``rsp_out_flit``. Balanced +299 ps at depth 28
-   by ideal clocks, no longer among the latest paths of the layout estimate,
-   and +31.2 ps in the speed build (depth 17). As for the snoop port, arbitrate from registered non-empty flags and
+   follow-ups and Errors, to ``rsp_out_flit``. Balanced +18.8 ps at depth 28
+   by the layout estimate, from the response queue count, and +31.2 ps in the
+   speed build (depth 17). As for the snoop port, arbitrate from registered non-empty flags and
    register the port outputs.
 
 #. Write-buffer drain to the way macros (dirarray). From the registered
    drain pick of a bank, through the record select and the lane-to-way
    select, to the write data of the 16 macros of that bank (15 cells). In the
-   balanced netlist above it is not among the latest paths of the layout
-   estimate, and its time goes mostly into the wires from the buffer to
+   balanced netlist it is among the latest paths of the layout estimate
+   (+27.7 ps), and its time goes mostly into the wires from the buffer to
    macros spread over the die. If layout makes it critical, register the
    selected record once per group of ways beside their macros. The macro then
    writes one cycle after the record leaves the buffer, so its slot must stay
@@ -265,7 +268,7 @@ across the die, which is where layout adds the most wire on a die of about
    the follow-up and retire request vectors into the 64-way round-robin
    arbiters, whose grant feeds a 64-bit subtraction for the next mask. The
    same arbiter in the BackInv pacer is the worst path of the evict unit,
-   -326 ps by ideal clocks at depth 41 and +12.4 ps by the layout estimate.
+   and its recovery-hold input is among the worst paths of the evict unit.
    To fix it, register the request
    vectors, and build the 64-way arbiter in ``bzd_arb_rr`` as eight groups of
    eight with a one-hot group select and a prefix-OR mask update. The change
@@ -276,7 +279,7 @@ across the die, which is where layout adds the most wire on a die of about
 #. APB writes into the counters and error log (csr). From ``paddr`` through the
    register decode, the clear select in front of the 32-bit add, the add of
    the arrivals and the saturation, to the error count and the event
-   counters. Balanced -303 ps by ideal clocks at depth 38, estimate +364.7 ps,
+   counters. Balanced -289 ps by ideal clocks at depth 46,
    speed +191.0 ps at 1,747 ps. To fix it, compute the sum from the register alone and
    apply the clear in the final select (the arrivals when cleared, else the
    saturated sum), and decode ``paddr`` in the APB setup phase into a
@@ -290,11 +293,10 @@ across the die, which is where layout adds the most wire on a die of about
    as well. To fix it, drive each ready from registered state alone, for example by
    accepting a head only while a block buffer is free, whatever its opcode.
 
-The reset to ``pready`` and the other ready outputs (3 to 9 cells) also runs
+The reset to ``pready`` and the other ready outputs (3 to 8 cells) also runs
 from an input to an output. It is kept combinational on purpose, since no port
-may accept a transfer in the first cycle of reset. Its worst is +106.4 ps in
-the balanced netlist (to ``rsp_out_flit``, 9 cells) and +274.2 ps in the speed
-build (to ``pready``).
+may accept a transfer in the first cycle of reset. Its worst is +274.9 ps in
+the balanced netlist and +274.2 ps in the speed build, both to ``pready``.
 
 The SECDED trees of the directory array, the tracker and retry-queue search,
 and acknowledgement screening from ``rsp_in`` to the ack accept need no work.

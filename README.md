@@ -108,8 +108,8 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | compression, block-only mode, same trace | some | 16,384 | `make test-top_compress` |
 | line and branch coverage of the RTL | 90% each | 99.5% of lines, 99.1% of branches (doc/coverage.rst) | `make coverage` |
 | longest acknowledgement delay in any test | 511 cycles (specification) | 507 cycles | `make test` |
-| clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, setup slack +3 ps by the layout estimate, hold +15.3 ps at the fast corner | `make synth` |
-| size | | 453,968 cells, 241,341 um2, 74,422 flip-flops, 64 + 2 macros | `make synth` |
+| clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, setup slack +7 ps by the layout estimate, hold +15.3 ps at the fast corner | `make synth` |
+| size | | 454,199 cells, 241,383 um2, 74,422 flip-flops, 64 + 2 macros | `make synth` |
 | size of the layout build (16 cores, 8 trackers, 128 sets, 8 retry entries) | | 166,216 cells, 199,366 um2, 27,040 flip-flops, 64 macros, setup slack +9 ps by the layout estimate | `make synth SIZE=layout` |
 | flip-flops of bzd_dirarray | at most 20,000 | 10,607 | `make synth` |
 | synthesized netlist, one top-level test | passes | top_directed passes under the simulator, equal to the RTL at every port | `make gls` |
