@@ -1445,20 +1445,22 @@ Results
 ^^^^^^^
 
 ``make gls`` gave the results below on the full-size balanced netlist of
-``make synth`` (453,968 cells) with ``BUILD_JOBS=1``, built into a folder of
+``make synth`` (454,199 cells) with ``BUILD_JOBS=1``, built into a folder of
 its own on 8 shared cores while the speed build of synthesis ran beside it.
 
 ==================== ======== ========================================= ===========
 Test                 Result   Figures                                   Time
 ==================== ======== ========================================= ===========
-``gls_reset``        pass     ``req_in_ready`` high from cycle 256      15 s, build
+``gls_reset``        pass     ``req_in_ready`` high from cycle 256      12 s, build
                               after reset, ReadSend 6 cycles after the  and run
                               GetS, 24 APB reads, 800 cycles checked
-``gls_top_directed`` pass     six cases, seed 1, no difference from     352 s build,
-                              the design                                366 s run
+``gls_top_directed`` pass     six cases, seed 1, no difference from     401 s build,
+                              the design                                330 s run
 ==================== ======== ========================================= ===========
 
-The whole target took 12 minutes 24 seconds. On the netlist of the
+The whole target took 12 minutes 26 seconds. It also passed, in 12 minutes
+24 seconds, on the netlist of the RTL before the build sizes were added
+(453,968 cells). On the netlist of the
 RTL before the ECC log fields and the answers judged at arrival (454,364
 cells) both tests also passed, with a harness build of
 1,192 seconds and a run of 109 seconds under a load average near 40, after
