@@ -71,11 +71,8 @@ Results
 
 The figures below were measured on the RTL of this release by ``make synth``
 (balanced) and by ``make synth SYNTH_GOAL=speed`` (the speed build), each at
-full size with ``JOBS=4``. The speed build gave 481,259 cells and 244,266 um2
-with the same 74,422 flip-flops and 66 macros. It was last run before the build
-sizes of ``rtl/sizes.mk`` joined the RTL and was not repeated, so its figures
-(the shortest period and the Speed column below) can differ by a few
-picoseconds on this release. The balanced figures are from this release.
+full size with ``JOBS=4``. The speed build gave 480,420 cells and 244,285 um2
+with the same 74,422 flip-flops and 66 macros.
 
 ========= ============== ========= ============== ============
 Unit      Module         Cells     Area (um2)     Flip-flops
@@ -104,7 +101,7 @@ fakeram7_256x256 macros             64           ``synth``
 fakeregfile_128x64 macros           2            ``synth``
 Setup slack, layout estimate        +7 ps        ``synth``
 Worst hold slack, fast corner       +15.3 ps     ``synth``
-Shortest period, speed build        1,747 ps     ``synth`` (``SYNTH_GOAL=speed``)
+Shortest period, speed build        1,741 ps     ``synth`` (``SYNTH_GOAL=speed``)
 =================================== ============ =====================
 
 By the layout estimate the latest paths are the S4 loop, from the S5 record
@@ -115,7 +112,7 @@ macros (depth 15, +27.7 ps) and the snoop output from the snoop queue count
 (depth 29, +63.8 ps). All are within 100 ps of the clock and are the paths to
 watch at layout.
 
-No path fails at 2.78 ns. Built for speed, the design reaches 1.75 ns by the
+No path fails at 2.78 ns. Built for speed, the design reaches 1.74 ns by the
 layout estimate.
 
 Worst paths
@@ -130,31 +127,31 @@ start in another.
 ========= ================================================ ====== ========= =========
 Unit      Worst path, balanced netlist                     Depth  Balanced  Speed
 ========= ================================================ ====== ========= =========
-ingress   response event read pointer, through the         32     -74 ps    +767 ps
+ingress   response event read pointer, through the         32     -74 ps    +786 ps
           response decode, to the response write queue
-dirarray  write-buffer lane probe, through the lane        30     -12 ps    +670 ps
+dirarray  write-buffer lane probe, through the lane        30     -12 ps    +808 ps
           match, to the event key of the array
-lookup    S4 region block index, through the bypass, the   45     -244 ps   +617 ps
+lookup    S4 region block index, through the bypass, the   45     -244 ps   +747 ps
           decision table and the count of snoop targets,
           to the acknowledgement count of the S5 record
           (the S4 loop)
-tracker   response event read pointer of the ingress,      34     -388 ps   +756 ps
+tracker   response event read pointer of the ingress,      34     -388 ps   +715 ps
           through acknowledgement screening, to the
           tracker records
-protocol  tracker active map, through the free-tracker     44     +120 ps   +560 ps
+protocol  tracker active map, through the free-tracker     44     +120 ps   +842 ps
           search, to the snoop queue
-evict     recovery hold of the tracker, through the        40     -449 ps   +510 ps
+evict     recovery hold of the tracker, through the        40     -449 ps   +625 ps
           pacer's due test, to its pending-block map
-csr       ``paddr``, through the write decode and the      46     -289 ps   +474 ps
+csr       ``paddr``, through the write decode and the      46     -289 ps   +539 ps
           counter adder, to the event counters
-outputs   response queue count, through the response       28     +62 ps    +594 ps
+outputs   response queue count, through the response       28     +62 ps    +743 ps
           arbiter, to ``rsp_out_flit``
 ========= ================================================ ====== ========= =========
 
 The negative balanced figures are not misses. These paths are built as long
 chains to save area, because the layout estimate gives them time, and the
 ideal-clock timer loads their wide nets without the buffers that layout adds.
-The same units have 0.47 ns to 0.76 ns of margin by ideal clocks in the speed
+The same units have 0.54 ns to 0.81 ns of margin by ideal clocks in the speed
 build.
 
 The layout estimate lists the latest paths of each kind. In the balanced
@@ -173,13 +170,13 @@ protocol snoop queue count                      ``snp_out_flit``        29     +
 ``rst_n``                                       ``rsp_out_flit``        8      +276.3 ps
 =============================================== ======================= ====== =========
 
-In the speed build the S4 loop sets the period: 0 ps at 1,747 ps, depth 43,
-from the S5 ``decided`` flag through the bypass, the decision table and the
-population count of the 128 snoop targets to the acknowledgement count of the
-S5 record. It is followed by the response output from the read pointer of the
-ingress Error queue (+31.2 ps, depth 17), the csr event counters from
-``paddr`` (+191.0 ps, depth 34), and the ready outputs and ``irq`` from the
-reset (+274.2 ps to ``pready`` and more).
+In the speed build the S4 loop sets the period: 0 ps at 1,741 ps, depth 40,
+from the region size of the MODE register through the bypass, the decision
+table and the population count of the 128 snoop targets to the
+acknowledgement count of the S5 record. It is followed by the response output
+from the read pointer of the ingress Error queue (+57.2 ps, depth 19), the csr
+event counters from ``paddr`` (+222.8 ps, depth 29), and the ready outputs and
+``rsp_out_flit`` from the reset (+281.3 ps to ``pready`` and more).
 
 The worst hold path runs from the APB read-data register to ``prdata`` and
 meets by 15.3 ps with ideal clocks. Inside the dirarray the worst hold path is a
@@ -206,7 +203,8 @@ across the die, which is where layout adds the most wire on a die of about
    the S5 record. Its latest branch now ends at the acknowledgement count of
    the S5 record, the population count of the 128 snoop targets that the table
    chose: +7.0 ps at depth 45 by the layout estimate in the balanced build,
-   and the path that sets the period of the speed build (depth 43). The loop
+   and the path that sets the period of the speed build (depth 40, from the
+   region size of the MODE register). The loop
    runs from lookup into protocol, back into lookup, into evict and back into
    lookup. Fixes:
 
@@ -233,7 +231,7 @@ across the die, which is where layout adds the most wire on a die of about
    128-bit target map, the target encoder, the header build and the credit
    test, to ``snp_out_flit``. Balanced +63.8 ps at depth 29 by the layout
    estimate. In the speed build it is not among the latest paths, and the
-   snoop port outputs have +594 ps by ideal clocks. The output delay leaves 75% of the cycle for this path. To fix it, keep the next target of the granted descriptor registered
+   snoop port outputs have +743 ps by ideal clocks. The output delay leaves 75% of the cycle for this path. To fix it, keep the next target of the granted descriptor registered
    (one-hot and encoded), updated at each send from the remaining targets,
    and register the port outputs. An output register adds one cycle to the
    first snoop flit, which the spare cycle of the 8-cycle budget covers.
@@ -241,8 +239,8 @@ across the die, which is where layout adds the most wire on a die of about
 #. Response output port (protocol). From the port's descriptor lock and the
    ingress Error queue, through the round-robin choice among decisions,
    follow-ups and Errors, to ``rsp_out_flit``. Balanced +18.8 ps at depth 28
-   by the layout estimate, from the response queue count, and +31.2 ps in the
-   speed build (depth 17). As for the snoop port, arbitrate from registered non-empty flags and
+   by the layout estimate, from the response queue count, and +57.2 ps in the
+   speed build (depth 19). As for the snoop port, arbitrate from registered non-empty flags and
    register the port outputs.
 
 #. Write-buffer drain to the way macros (dirarray). From the registered
@@ -280,7 +278,7 @@ across the die, which is where layout adds the most wire on a die of about
    register decode, the clear select in front of the 32-bit add, the add of
    the arrivals and the saturation, to the error count and the event
    counters. Balanced -289 ps by ideal clocks at depth 46,
-   speed +191.0 ps at 1,747 ps. To fix it, compute the sum from the register alone and
+   speed +222.8 ps at 1,741 ps. To fix it, compute the sum from the register alone and
    apply the clear in the final select (the arrivals when cleared, else the
    saturated sum), and decode ``paddr`` in the APB setup phase into a
    registered one-hot select for the access phase.
@@ -296,12 +294,12 @@ across the die, which is where layout adds the most wire on a die of about
 The reset to ``pready`` and the other ready outputs (3 to 8 cells) also runs
 from an input to an output. It is kept combinational on purpose, since no port
 may accept a transfer in the first cycle of reset. Its worst is +274.9 ps in
-the balanced netlist and +274.2 ps in the speed build, both to ``pready``.
+the balanced netlist and +281.3 ps in the speed build, both to ``pready``.
 
 The SECDED trees of the directory array, the tracker and retry-queue search,
 and acknowledgement screening from ``rsp_in`` to the ack accept need no work.
 The worst of them, acknowledgement screening from the response-in event queue
-into the tracker records, has +756 ps by ideal clocks in the speed build.
+into the tracker records, has +715 ps by ideal clocks in the speed build.
 
 Layout configuration
 --------------------
