@@ -94,6 +94,7 @@ help:
 	@echo "  mutants-ci   every row of the mutant table against the results of make test"
 	@echo "  synth        synthesis of $(TOP) at the slow corner, at the size SIZE gives"
 	@echo "  pnr          synthesis and layout at the layout size, equivalence of the routed netlist"
+	@echo "  gls          gate-level tests of the synthesized netlist (outside CI)"
 	@echo "  clean        remove $(BUILD)/"
 	@echo "Variables: JOBS=$(JOBS) BUILD_JOBS=$(BUILD_JOBS) SEEDS (overrides every test's seeds)"
 	@echo "  SIZE=$(SIZE) (one of $(SIZES)) selects the build size of synthesis and the proofs,"
@@ -281,6 +282,8 @@ pnr-equiv:
 pnr-report:
 	@python3 syn/pnr/report.py --reports $(PNR_REPORTS) --runtime $(PNR_RUNTIME) --equivalence $(PNR_EQUIV) \
 	  --summary $(PNR_DIR)/summary.txt
+# Gate-level tests of the netlist, outside CI
+include dv/gls/gls.mk
 
 clean:
 	rm -rf $(BUILD)
