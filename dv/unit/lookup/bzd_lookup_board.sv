@@ -1521,4 +1521,56 @@ package bzd_lookup_board_pkg;
 
   endclass
 
+  // Out-of-line helpers for the case code. Each takes what it reads as arguments and is kept
+  // out of line, because Verilator otherwise copies it into every call of the one coroutine
+  // that runs the cases, and that coroutine then takes most of the build.
+
+  // Block address of block `index` of region `region` in set `set`
+  function automatic bit [BADDR_W-1:0] region_block_addr(bit [HOME_W-1:0] home, bit [RLOG_W-1:0] rlog, bit hash,
+                                                         bit [SET_W-1:0] set, int region, int index);
+    bit [TAG_W-1:0] tag;
+    /*verilator no_inline_task*/
+    tag = (TAG_W'(region + 1) << rlog) | TAG_W'(index & ((1 << rlog) - 1));
+    return bzd_unmap(tag, set, home, rlog, hash);
+  endfunction
+
+  function automatic bzd_req_t serial_req(bzd_opcode_e opcode, int src, bit [BADDR_W-1:0] addr, int serial);
+    bzd_req_t r;
+    /*verilator no_inline_task*/
+    r.opcode = opcode;
+    r.src = CORE_W'(src);
+    r.txn = TXN_W'(serial);
+    r.buf_id = BUF_W'(serial >> 8);
+    r.addr = addr;
+    return r;
+  endfunction
+
+  // Decisions of one request, the first, the last and the recovery
+  function automatic decision_t first_decision(bzd_lookup_board board, bzd_req_t r);
+    decision_t none;
+    /*verilator no_inline_task*/
+    none.cycle = -1;
+    foreach (board.decisions[k]) if (board.decisions[k].req == r) return board.decisions[k];
+    return none;
+  endfunction
+
+  function automatic decision_t last_decision(bzd_lookup_board board, bzd_req_t r);
+    decision_t none;
+    /*verilator no_inline_task*/
+    none.cycle = -1;
+    for (int k = board.decisions.size() - 1; k >= 0; k--)
+    if (board.decisions[k].req == r) return board.decisions[k];
+    return none;
+  endfunction
+
+  function automatic decision_t recovery_decision(bzd_lookup_board board, bzd_req_t r);
+    decision_t none;
+    /*verilator no_inline_task*/
+    none.cycle = -1;
+    foreach (board.decisions[k])
+    if (board.decisions[k].req == r && (board.decisions[k].recover || board.decisions[k].uncontained))
+      return board.decisions[k];
+    return none;
+  endfunction
+
 endpackage

@@ -56,6 +56,7 @@ package bzd_lookup_ref_pkg;
   endfunction
 
   function automatic string entry_text(ref_entry_t e);
+    /*verilator no_inline_task*/
     if (e.region) return $sformatf("region %h owner %0d presence %h", e.base, e.owner, e.presence);
     return $sformatf("block %h %s %h", e.base, e.em ? "EM" : "S", e.sharers);
   endfunction

@@ -95,9 +95,7 @@ module tb_bzd_lookup;
 
   // Block address of block `index` of region `region` in set `set`
   function automatic bit [BADDR_W-1:0] block_addr(bit [SET_W-1:0] set, int region, int index);
-    bit [TAG_W-1:0] tag;
-    tag = (TAG_W'(region + 1) << mode_rlog) | TAG_W'(index & ((1 << mode_rlog) - 1));
-    return bzd_unmap(tag, set, HOME, mode_rlog, mode_hash);
+    return region_block_addr(HOME, mode_rlog, mode_hash, set, region, index);
   endfunction
 
   // Set of bank `bank` at row `row`, from the array's layout
@@ -107,12 +105,7 @@ module tb_bzd_lookup;
   endfunction
 
   function automatic bzd_req_t make_req(bzd_opcode_e opcode, int src, bit [BADDR_W-1:0] addr);
-    bzd_req_t r;
-    r.opcode = opcode;
-    r.src = CORE_W'(src);
-    r.txn = TXN_W'(request_serial);
-    r.buf_id = BUF_W'(request_serial >> 8);
-    r.addr = addr;
+    bzd_req_t r = serial_req(opcode, src, addr, request_serial);
     request_serial++;
     return r;
   endfunction

@@ -56,18 +56,11 @@ task automatic settle();
 endtask
 
 function automatic decision_t last_decision_of(bzd_req_t r);
-  decision_t none;
-  none.cycle = -1;
-  for (int k = board.decisions.size() - 1; k >= 0; k--)
-  if (board.decisions[k].req == r) return board.decisions[k];
-  return none;
+  return last_decision(board, r);
 endfunction
 
 function automatic decision_t first_decision_of(bzd_req_t r);
-  decision_t none;
-  none.cycle = -1;
-  foreach (board.decisions[k]) if (board.decisions[k].req == r) return board.decisions[k];
-  return none;
+  return first_decision(board, r);
 endfunction
 
 // Send two requests a fixed number of cycles apart and check the gap was met
@@ -748,12 +741,7 @@ task automatic build_lost_set(bit [SET_W-1:0] set, output ref_entry_t block,
 endtask
 
 function automatic decision_t recovery_of(bzd_req_t r);
-  decision_t none;
-  none.cycle = -1;
-  foreach (board.decisions[k])
-  if (board.decisions[k].req == r && (board.decisions[k].recover || board.decisions[k].uncontained))
-    return board.decisions[k];
-  return none;
+  return recovery_decision(board, r);
 endfunction
 
 // A request or Put meets a lost body. It recovers the entry, waits for the recovery when its
