@@ -86,15 +86,18 @@ module tb_bzd_lookup;
   int issue_cycle_of[bzd_req_t];
 
   function automatic void check(bit condition, string message);
+    /*verilator no_inline_task*/
     board.check(condition, message);
   endfunction
 
   function automatic string req_text(bzd_req_t r);
+    /*verilator no_inline_task*/
     return board.req_text(r);
   endfunction
 
   // Block address of block `index` of region `region` in set `set`
   function automatic bit [BADDR_W-1:0] block_addr(bit [SET_W-1:0] set, int region, int index);
+    /*verilator no_inline_task*/
     return region_block_addr(HOME, mode_rlog, mode_hash, set, region, index);
   endfunction
 
@@ -105,6 +108,7 @@ module tb_bzd_lookup;
   endfunction
 
   function automatic bzd_req_t make_req(bzd_opcode_e opcode, int src, bit [BADDR_W-1:0] addr);
+    /*verilator no_inline_task*/
     bzd_req_t r = serial_req(opcode, src, addr, request_serial);
     request_serial++;
     return r;

@@ -12,6 +12,7 @@ task automatic wait_init();
 endtask
 
 function automatic void push_request(bzd_req_t r, int earliest);
+  /*verilator no_inline_task*/
   pending_req_t p;
   p.req = r;
   p.earliest = earliest;
@@ -20,6 +21,7 @@ endfunction
 
 // Send one request and wait until it has issued
 task automatic send(bzd_req_t r);
+  /*verilator no_inline_task*/
   int waited = 0;
   push_request(r, cycle + 1);
   while (!issue_cycle_of.exists(
@@ -33,6 +35,7 @@ endtask
 
 // Wait until every request has been decided
 task automatic wait_quiet(int limit = 20000);
+  /*verilator no_inline_task*/
   int waited = 0;
   while (!board.quiet(
       request_queue.size()
@@ -44,6 +47,7 @@ task automatic wait_quiet(int limit = 20000);
 endtask
 
 task automatic settle();
+  /*verilator no_inline_task*/
   int waited = 0;
   board.release_trackers(cycle);
   wait_quiet();
@@ -65,6 +69,7 @@ endfunction
 
 // Send two requests a fixed number of cycles apart and check the gap was met
 task automatic send_pair(bzd_req_t first, bzd_req_t second, int gap, string what);
+  /*verilator no_inline_task*/
   int start = cycle + 2;
   push_request(first, start);
   push_request(second, start + gap);
@@ -120,6 +125,7 @@ endtask
 
 // Fill a set with region entries of distinct owners
 task automatic fill_set(bit [SET_W-1:0] set, int first_region, int count, int first_core);
+  /*verilator no_inline_task*/
   for (int k = 0; k < count; k++)
     push_request(make_req(OP_GETS, first_core + k, block_addr(set, first_region + k, 0)), 0);
   settle();
@@ -127,6 +133,7 @@ endtask
 
 // Lock entries by extending them with trackers that do not retire
 task automatic lock_regions(bit [SET_W-1:0] set, int first_region, int count, int first_core);
+  /*verilator no_inline_task*/
   board.stub.hold_all = 1;
   for (int k = 0; k < count; k++)
     push_request(make_req(OP_GETS, first_core + k, block_addr(set, first_region + k, 1)), 0);
@@ -723,6 +730,7 @@ endtask
 // region 1
 task automatic build_lost_set(bit [SET_W-1:0] set, output ref_entry_t block,
                               output ref_entry_t region);
+  /*verilator no_inline_task*/
   int index;
   send(make_req(OP_GETS, 1, block_addr(set, 0, 0)));
   settle();

@@ -10,11 +10,12 @@ LOOKUP_TB_RTL := rtl/pkg/bzd_pkg.sv rtl/lib/bzd_secded_pkg.sv \
   rtl/protocol/bzd_proto_decide.sv \
   $(sort $(wildcard rtl/lib/*_chk.sv) $(foreach unit,$(LOOKUP_TB_UNITS),$(wildcard $(unit)/*_chk.sv)))
 
-# Verilator build only. The initial block that runs the cases becomes one coroutine that Verilator cannot split, so
-# loops of more than 8 passes stay rolled and the address and decision helpers are kept out of line. Smaller files
-# and functions let the rest build on every job.
-LOOKUP_TB_VERILATOR_FLAGS := --unroll-count 8 --output-split 5000 --output-split-cfuncs 5000 \
-  -MAKEFLAGS OPT_FAST=-O1
+# Verilator build only. The initial block that runs the cases becomes one coroutine, and Verilator copies every task
+# and function it calls into it unless the task is marked no_inline_task. The small helpers are so marked, and IMPURE
+# is waived for them, because they reach into the testbench. That is safe here, because what they write (the request
+# queue and the request count) is read only by the testbench processes and never by logic that Verilator orders.
+# Loops of more than 8 passes stay rolled, and smaller files and functions let the rest build on every job.
+LOOKUP_TB_VERILATOR_FLAGS := --unroll-count 8 --output-split 5000 --output-split-cfuncs 5000 -Wno-IMPURE
 
 # Hazard cases, random traffic, then a reset in mid-traffic into plain sparse mode with hashing
 TESTS += lookup_unit
