@@ -132,53 +132,74 @@ Verilator build of the lookup testbench
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The initial block of the lookup testbench, which runs its cases, becomes one
-C++ coroutine that Verilator cannot split. With the default options it had
-about 184,000 lines, most of them unrolled loops (over the 64 trackers, for
-one) around inlined address functions, and its file alone set the length of
-the build. The lookup testbench therefore builds under Verilator with the
-options below (``NAME_VERILATOR_FLAGS``), which the simulator does not see.
+C++ coroutine that Verilator cannot split. Verilator copies into it every task
+and function that the block calls, at every call, unless the task or function
+is marked ``/*verilator no_inline_task*/``. With the default options and every
+helper copied in, the coroutine had about 184,000 lines, and its file alone
+set the length of the build.
+
+The small helpers that the cases call most often are therefore kept out of
+line, so each is compiled once:
+
+* ``region_block_addr``, ``serial_req``, ``first_decision``,
+  ``last_decision`` and ``recovery_decision`` in the board package, which
+  take everything they read as arguments;
+* ``check``, ``req_text``, ``block_addr`` and ``make_req`` in the testbench;
+* ``push_request``, ``send``, ``wait_quiet``, ``settle``, ``send_pair``,
+  ``fill_set``, ``lock_regions`` and ``build_lost_set`` in the cases.
+
+The helpers of the testbench module read its state (``board``, ``cycle``,
+``clk`` and the request queue), and Verilator refuses such a helper out of
+line (IMPURE) unless the warning is waived. The waiver is safe for these
+helpers because the only testbench variables that they write, the request
+queue and the request count, are read only by the testbench's own processes
+and never by logic that Verilator orders. Tasks that drive the unit's inputs
+or raise the read-back and fault events (``reset_into_mode``, ``lose_entry``
+and ``dump_compare``, for example) stay inlined. If you add a helper out of
+line, keep to the same rule.
+
+The lookup testbench builds under Verilator with the options below
+(``NAME_VERILATOR_FLAGS``), which the simulator does not see. The hot code is
+compiled at Verilator's default, -Os.
 
 =====================================  ==================================================
 Option                                 Effect
 =====================================  ==================================================
-``--unroll-count 8``                   loops of more than 8 passes stay rolled, which
-                                       halves the coroutine to about 92,000 lines
+``--unroll-count 8``                   loops of more than 8 passes stay rolled
 ``--output-split 5000``,               smaller files and functions, so the rest of the
 ``--output-split-cfuncs 5000``         model builds on every job
-``-MAKEFLAGS OPT_FAST=-O0``            the hot code, the coroutine with it, is compiled
-                                       without optimization
+``-Wno-IMPURE``                        lets the helpers above stay out of line
 =====================================  ==================================================
 
-The lookup build was measured on the 8-core machine while other builds kept
+The builds below were measured on the 8-core machine while other work kept
 the load average between 28 and 57, so the wall-clock times depend mostly on
-that load. The CPU time counts Verilator and every compiler process.
+that load. The CPU time counts Verilator and every compiler process. The
+last three builds ran with 2 jobs and no hits in the compiler cache. The run
+times are the CPU time that the simulation reported for seed 1 of
+``lookup_unit`` and ``lookup_recover``, and a dash marks one not measured.
 
-=================================  ====  ===============  ==============
-Lookup testbench build             Jobs  Wall-clock time  CPU time
-=================================  ====  ===============  ==============
-default options, last clean CI     2     747 s            not recorded
-default options                    4     5,299 s          1,114 s
-options above                      2     850 s            141 s
-=================================  ====  ===============  ==============
+=========================================  =========  ==========  =========  =======  =======
+Lookup testbench build                     Coroutine  Wall-clock  Build CPU  Unit     Recover
+                                           lines      time        time       seed 1   seed 1
+=========================================  =========  ==========  =========  =======  =======
+default options, last clean CI (2 jobs)    184,000    747 s       --         --       --
+default options (4 jobs)                   184,000    5,299 s     1,114 s    27 s     --
+unroll and split, -O0, helpers inlined     92,000     850 s       141 s      198 s    --
+address and decision helpers apart, -O1    48,800     450 s       395 s      34.4 s   --
+every helper above apart, -O1              16,100     150 s       153 s      33.4 s   9.3 s
+every helper above apart, -Os              16,100     141 s       156 s      30.0 s   7.5 s
+=========================================  =========  ==========  =========  =======  =======
 
-With the default options the coroutine file alone took over 12 minutes of
-CPU time, and every other file had been compiled within the first 6 minutes
-of the build.
-
-The hot code at -O0 runs slower. Seed 1 of ``lookup_unit`` passed on both
-builds, and took 27 seconds of CPU time on the default build against 198
-seconds on the build with the options above. For the three seeds of
-``lookup_unit`` the build and runs take about 1,195 seconds of CPU time with
-the default options and about 735 seconds with the options above. The same
+The last row is the one in use. Every seed 1 run passed, and the runs on
+the last three builds printed the same lines and the same count of checks (1,228,345 for ``lookup_unit`` and 155,328 for
+``lookup_recover``). For the three seeds of ``lookup_unit``, the build and
+runs take about 1,195 seconds of CPU time with the default options, about 735
+seconds with unroll and split at -O0, and about 246 seconds now. The same
 saving applies to every mutant run of ``lookup_unit``, since each builds the
-testbench anew. -O1 for the hot code was also tried, and the
-coroutine file alone took more than 4 minutes of CPU time before the build
-was stopped. Function inlining, which makes up most of what remains of the
-coroutine, cannot be turned off for this testbench, because Verilator then
-refuses its functions that reach into the testbench (IMPURE).
+testbench anew.
 
 The tracker testbench has the same shape (one coroutine of about 80,000
-lines) and keeps the default options. With the options above its Verilator
+lines) and keeps the default options. With unroll and split at -O0 its Verilator
 run alone took about 6.6 minutes of CPU time, against about half a minute
 for its coverage build with the default options, and its build was not
 finished when it was stopped, so the options were not adopted for it.
