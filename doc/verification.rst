@@ -192,9 +192,12 @@ every helper above apart, -Os              16,100     141 s       156 s      30.
 
 The last row is the one in use. Every seed 1 run passed, and the runs on
 the last three builds printed the same lines and the same count of checks (1,228,345 for ``lookup_unit`` and 155,328 for
-``lookup_recover``). For the three seeds of ``lookup_unit``, the build and
-runs take about 1,195 seconds of CPU time with the default options, about 735
-seconds with unroll and split at -O0, and about 246 seconds now. The same
+``lookup_recover``). Every seed of both tests then passed under both
+simulators. Under Verilator the three seeds of ``lookup_unit`` took 32.7,
+32.0 and 33.3 seconds of CPU time and the two of ``lookup_recover`` 8.9 and
+8.1 seconds. For the three seeds of ``lookup_unit``, the build and runs take
+about 1,195 seconds of CPU time with the default options, about 735 seconds
+with unroll and split at -O0, and about 254 seconds now. The same
 saving applies to every mutant run of ``lookup_unit``, since each builds the
 testbench anew.
 
