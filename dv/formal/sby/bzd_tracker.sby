@@ -6,6 +6,8 @@ ack ack_props queue_cut search_cut
 retry retry_props pool_cut bounded
 progress progress_props retire_cut bounded
 ack_bmc ack_props queue_cut search_cut bounded
+locks_ind locks_props queue_cut retire_cut
+count_ind count_props queue_cut search_cut
 
 [options]
 bounded: mode bmc
@@ -18,6 +20,8 @@ ack: depth 2
 retry: depth 17
 progress: depth 20
 ack_bmc: depth 8
+locks_ind: depth 2
+count_ind: depth 2
 
 [engines]
 smtbmc bitwuzla

@@ -31,6 +31,7 @@ module bzd_tracker_fv
     // Response in and the follow-up sinks
     input logic     ack_valid,
     input bzd_ack_t ack_msg,
+    input logic     ack_early,
     input logic     rsp_ready,
     input logic     llc_ready,
 
@@ -93,12 +94,17 @@ module bzd_tracker_fv
   logic           [       GEN_W-1:0] gen           [NUM_TRACKERS];
   bzd_trk_alloc_t                    trk           [NUM_TRACKERS];
   logic           [NUM_TRACKERS-1:0] compack_due;
+  logic           [NUM_TRACKERS-1:0] follow_pend;
+  logic           [NUM_TRACKERS-1:0] follow_busy;
+  logic           [NUM_TRACKERS-1:0] data_sent;
   logic           [NUM_TRACKERS-1:0] hold;
   logic           [GROUP_BLOCKS-1:0] sent_blocks   [NUM_TRACKERS];
   logic           [   NUM_CORES-1:0] sent_cores    [NUM_TRACKERS];
   logic           [NUM_TRACKERS-1:0] retirable;
   logic           [   TRK_CNT_W-1:0] free_count;
   logic           [       TRK_W-1:0] alloc_tid     [           2];
+  logic                              key_valid;
+  logic           [     BADDR_W-1:0] key_addr;
   logic                              blk_hit;
   logic                              reg_hit;
   logic                              ack_ready;
@@ -137,12 +143,17 @@ module bzd_tracker_fv
   assign gen = u_dut.gen;
   assign trk = u_dut.trk;
   assign compack_due = u_dut.compack_due;
+  assign follow_pend = u_dut.follow_pend;
+  assign follow_busy = u_dut.follow_busy;
+  assign data_sent = u_dut.u_pool.data_sent;
   assign hold = rcv.hold;
   assign sent_blocks = u_dut.u_screen.sent_blocks;
   assign sent_cores = u_dut.u_screen.sent_cores;
   assign retirable = u_dut.u_pool.retire_candidates;
   assign free_count = srch.free_count;
   assign alloc_tid = srch.alloc_tid;
+  assign key_valid = u_dut.u_search.key_valid;
+  assign key_addr = u_dut.u_search.key_addr;
   assign blk_hit = srch.blk_hit;
   assign reg_hit = srch.reg_hit;
   assign ack_ready = ack.ready;
@@ -329,6 +340,7 @@ module bzd_tracker_fv
   // Leave response in, the sinks and the Inv and BackInv reports unconstrained
   assign ack.valid = ack_valid;
   assign ack.ack = ack_msg;
+  assign ack.early = ack_early;
   assign fol.rsp_ready = rsp_ready;
   assign fol.llc_ready = llc_ready;
   assign sent.valid = sent_valid;

@@ -11,6 +11,7 @@ module bzd_tracker_fv_ack
     input logic           [       TRK_W-1:0] tracker_x,
     input logic                              ack_valid,
     input bzd_ack_t                          ack_msg,
+    input logic                              ack_early,
     input logic                              ack_ready,
     input logic                              ack_accept,
     input logic           [NUM_TRACKERS-1:0] active,
@@ -106,7 +107,7 @@ module bzd_tracker_fv_ack
               ack_msg.mask == '0;
           TRK_EVICT_BLOCK:
           awaited = from_snooped_core && same_block &&
-              (ack_msg.mask == '0 || ack_msg.mask == own_block);
+              ack_msg.mask == ((reported_blocks != '0) ? own_block : '0);
           TRK_RECOVER:
           awaited = from_snooped_core && same_block &&
               ack_msg.mask == (entry.region_lock ? lock_blocks : own_block);
@@ -133,11 +134,11 @@ module bzd_tracker_fv_ack
   end
 
   // Prove the screen for the watched tracker, which can be any: accepted exactly when awaited
-  // by a live tracker
+  // by a live tracker and not marked early
   always_comb begin
     if (rst_n && watched) begin
-      if (ack_accept) assert (ack_valid && ack_ready && live && awaited);
-      if (ack_valid && ack_ready && live && awaited) assert (ack_accept);
+      if (ack_accept) assert (ack_valid && ack_ready && !ack_early && live && awaited);
+      if (ack_valid && ack_ready && !ack_early && live && awaited) assert (ack_accept);
     end
   end
 

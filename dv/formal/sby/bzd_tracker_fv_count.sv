@@ -13,7 +13,12 @@ module bzd_tracker_fv_count
     input bzd_trk_alloc_t                    alloc_req,
     input bzd_trk_alloc_t                    alloc_evict,
     input logic           [       TRK_W-1:0] alloc_tid  [           2],
+    input logic           [TRK_CNT_W-1:0]    free_count,
     input logic           [NUM_TRACKERS-1:0] active,
+    input logic           [NUM_TRACKERS-1:0] compack_due,
+    input logic           [NUM_TRACKERS-1:0] follow_pend,
+    input logic           [NUM_TRACKERS-1:0] follow_busy,
+    input logic           [NUM_TRACKERS-1:0] data_sent,
     input logic           [       GEN_W-1:0] gen        [NUM_TRACKERS],
     input bzd_trk_alloc_t                    trk        [NUM_TRACKERS],
     input bzd_ack_t                          ack_msg,
@@ -38,9 +43,10 @@ module bzd_tracker_fv_count
   logic                           llc_held;
   logic                           rsp_held;
 
-  // Ghost state of the current allocation of the tracker
-  logic           [NUM_CORES-1:0] awaited;
-  logic           [NUM_CORES-1:0] awaited_now;
+  // Ghost state of the current allocation of the tracker, with targets as wide as the wider of
+  // the core and block bitmaps
+  logic           [PENDING_MAX-1:0] awaited;
+  logic           [PENDING_MAX-1:0] awaited_now;
   logic                           zero_seen;
   logic                           fwd_data_sent;
   logic                           compack_seen;
@@ -52,14 +58,20 @@ module bzd_tracker_fv_count
   logic                           owed_last;
   logic                           compack_owed_last;
 
-  // Give every allocation a count equal to its pending targets. Keep snooped cores among the
-  // first eight, because every core bit is handled alike and a count over 128 bits is out of the
-  // solver's reach beyond a few cycles.
+  // Give every allocation a count equal to its pending targets
   always_comb begin
-    assume (alloc_req.pending_cores[NUM_CORES-1:8] == '0);
-    assume (alloc_evict.pending_cores[NUM_CORES-1:8] == '0);
     assume (alloc_req.count == PENDING_W'($countones(alloc_req.pending_cores)));
     assume (alloc_evict.count == bzd_fv_pending(alloc_evict));
+  end
+
+  // Keep snooped cores among the first eight, because every core bit is handled alike and a count
+  // over 128 bits is out of the solver's reach beyond a few cycles. A build of eight cores or
+  // fewer needs no such limit.
+  if (NUM_CORES > 8) begin : gen_core_limit
+    always_comb begin
+      assume (alloc_req.pending_cores[NUM_CORES-1:8] == '0);
+      assume (alloc_evict.pending_cores[NUM_CORES-1:8] == '0);
+    end
   end
 
   // Follow one tracker, any of them
@@ -77,16 +89,16 @@ module bzd_tracker_fv_count
       ((entry.follow == FOLLOW_FWD) && !fwd_data_sent);
 
   // Keep the targets still awaited: cores, or blocks of a region victim
-  assign awaited_now = (entry.kind == TRK_EVICT_REGION) ? NUM_CORES'(entry.pending_blocks) :
-      entry.pending_cores;
+  assign awaited_now = (entry.kind == TRK_EVICT_REGION) ? PENDING_MAX'(entry.pending_blocks) :
+      PENDING_MAX'(entry.pending_cores);
 
   always_ff @(posedge clk) begin
     if (taken) begin
-      awaited <= (taken_entry.kind == TRK_EVICT_REGION) ? NUM_CORES'(taken_entry.pending_blocks) :
-          taken_entry.pending_cores;
+      awaited <= (taken_entry.kind == TRK_EVICT_REGION) ?
+          PENDING_MAX'(taken_entry.pending_blocks) : PENDING_MAX'(taken_entry.pending_cores);
     end else if (decrement) begin
-      if (entry.kind == TRK_EVICT_REGION) awaited <= awaited & ~NUM_CORES'(ack_msg.mask);
-      else awaited <= awaited & ~(NUM_CORES'(1) << ack_msg.src);
+      if (entry.kind == TRK_EVICT_REGION) awaited <= awaited & ~PENDING_MAX'(ack_msg.mask);
+      else awaited <= awaited & ~(PENDING_MAX'(1) << ack_msg.src);
     end
   end
 
@@ -163,6 +175,40 @@ module bzd_tracker_fv_count
   // Clear each target as the screening table says
   always_comb begin
     if (rst_n && live) assert (awaited_now == awaited);
+  end
+
+  // Lemmas for k-induction on the unit's own state: the free count, the count against the
+  // pending targets, the CompAck and FwdAck flags, and where the tracker's follow-up stands
+  always_comb begin
+    if (rst_n) begin
+      assert (free_count == TRK_CNT_W'($countones(~active)));
+      if (live) begin
+        assert (entry.count == bzd_fv_pending(entry));
+        assert (compack_due[tracker_x] == (entry.expect_compack && !compack_seen));
+        assert (data_sent[tracker_x] == fwd_data_sent);
+        if (entry.count != '0) assert (follow_sent == '0 && !follow_pend[tracker_x]);
+        if (!follow_pend[tracker_x] && !follow_busy[tracker_x] && entry.count == '0)
+          assert (follow_sent == 2'(owed));
+      end
+      if (follow_pend[tracker_x] || follow_busy[tracker_x]) begin
+        assert (live && entry.count == '0 && follow_sent == '0 && owed);
+        assert (!(follow_pend[tracker_x] && follow_busy[tracker_x]));
+      end
+      if (llc_held) begin
+        assert (live && !rsp_held);
+        assert (entry.follow != FOLLOW_GRANTM);
+        assert (llc_cmd.op == LLC_READSEND && llc_cmd.gen == gen[tracker_x]);
+        assert (llc_cmd.addr == entry.addr && llc_cmd.core == entry.requester);
+        assert (llc_cmd.txn == entry.txn && llc_cmd.grant == entry.grant);
+      end
+      if (rsp_held) begin
+        assert (live && entry.follow == FOLLOW_GRANTM);
+        assert (rsp_msg.opcode == OP_GRANTM && rsp_msg.gen == gen[tracker_x]);
+        assert (rsp_msg.addr == entry.addr);
+        assert (rsp_msg.targets == (NUM_CORES'(1) << entry.requester));
+        assert (rsp_msg.txn == entry.txn);
+      end
+    end
   end
 
 endmodule

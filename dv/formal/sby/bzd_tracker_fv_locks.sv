@@ -9,7 +9,15 @@ module bzd_tracker_fv_locks
     input logic           [       TRK_W-1:0] tracker_x,
     input logic           [     BADDR_W-1:0] block_x,
     input logic           [      CORE_W-1:0] core_x,
+    input bzd_fv_stage_t                     s2,
+    input bzd_fv_stage_t                     s3,
+    input bzd_fv_stage_t                     s4,
     input bzd_fv_stage_t                     s5,
+    input logic                              key_valid,
+    input logic           [     BADDR_W-1:0] key_addr,
+    input logic                              blk_hit,
+    input logic                              reg_hit,
+    input logic           [   TRK_CNT_W-1:0] free_count,
     input logic                              do_request,
     input logic                              do_recover,
     input bzd_trk_alloc_t                    alloc_req,
@@ -96,6 +104,31 @@ module bzd_tracker_fv_locks
       assert ((block_holders & (block_holders - 1'b1)) == '0);
       assert ((owner_holders & (owner_holders - 1'b1)) == '0);
       assert (younger_requests == '0);
+    end
+  end
+
+  // Lock of an entry on a block, as the search compares them
+  function automatic logic locks_block(input bzd_trk_alloc_t entry, input logic [BADDR_W-1:0] addr);
+    if (entry.region_lock) return bzd_region_hit(addr, entry.addr, bzd_region_care(entry.rlog));
+    return addr == entry.addr;
+  endfunction
+
+  // Lemmas for k-induction: the free count, the search key of the lookup in S2, and no active
+  // lock on the block of a lookup in S3 to S5 that has not been marked as a conflict
+  always_comb begin
+    if (rst_n) begin
+      assert (free_count == TRK_CNT_W'($countones(~active)));
+      assert (key_valid == s2.valid);
+      if (s2.valid) assert (key_addr == s2.req.addr);
+      for (int i = 0; i < NUM_TRACKERS; i++) begin
+        if (active[i]) begin
+          assert (trk[i].rlog <= RLOG_W'(MAX_RLOG));
+          if (s3.valid && !s3.conflict && !blk_hit && !reg_hit)
+            assert (!locks_block(trk[i], s3.req.addr));
+          if (s4.valid && !s4.conflict) assert (!locks_block(trk[i], s4.req.addr));
+          if (s5.valid && !s5.conflict) assert (!locks_block(trk[i], s5.req.addr));
+        end
+      end
     end
   end
 

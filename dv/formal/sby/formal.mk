@@ -17,6 +17,17 @@ FORMAL_SIZE_LIST := $(FORMAL_DIR)/size-$(or $(SIZE),full).f
 # Proofs on the unchanged unit, each a task of the .sby file
 FORMAL_PROOFS := locks hold count ack retry progress
 
+# Proofs by k-induction at the proof size, whatever SIZE gives, and the planted faults that
+# show them able to fail. An induction step that fails leaves the task undecided rather than
+# failed, so each fault runs the bounded task of the same properties at that size.
+INDUCTION_SIZE_LIST := $(FORMAL_DIR)/size-induction.f
+FORMAL_INDUCTION := locks_ind count_ind
+INDUCTION_FAULTS := locks count
+
+# The quick set that CI runs. The bounded lock and count proofs at the size SIZE gives are
+# left to make formal, since the induction proofs cover those properties at the proof size.
+FORMAL_CI_PROOFS := hold ack retry progress
+
 # Planted faults: the file, the line as written, the faulty line and the task that must fail
 # (the fault's own name when not given). Each is applied to a copy of the unit.
 FORMAL_FAULTS := locks count ack ack_sent retry progress hold
@@ -46,23 +57,31 @@ FAULT_progress_FROM := WAIT_SET: wake[e] = (ret_set == entry_wait[e].set);
 FAULT_progress_TO := WAIT_SET: wake[e] = (ret_set == entry_wait[e].set) && (ret_tid == entry_wait[e].tid);
 
 PROOF_RESULTS := $(FORMAL_PROOFS:%=$(FORMAL_DIR)/%.result)
+INDUCTION_RESULTS := $(FORMAL_INDUCTION:%=$(FORMAL_DIR)/%.result)
 FAULT_RESULTS := $(FORMAL_FAULTS:%=$(FORMAL_DIR)/fault-%.result)
 FAULT_UNITS := $(FORMAL_FAULTS:%=$(FORMAL_DIR)/rtl/fault-%/.done)
-FORMAL_RESULTS := $(PROOF_RESULTS) $(FAULT_RESULTS)
+INDUCTION_FAULT_RESULTS := $(INDUCTION_FAULTS:%=$(FORMAL_DIR)/fault-%-proof.result)
+FORMAL_RESULTS := $(PROOF_RESULTS) $(INDUCTION_RESULTS) $(FAULT_RESULTS) $(INDUCTION_FAULT_RESULTS)
+FORMAL_CI_RESULTS := $(FORMAL_CI_PROOFS:%=$(FORMAL_DIR)/%.result) $(INDUCTION_RESULTS) \
+  $(FAULT_RESULTS) $(INDUCTION_FAULT_RESULTS)
 
-# Run every proof and every planted fault, then report them all
-formal:
+# Run every proof and every planted fault, or the quick set, then report them all
+formal: FORMAL_RUNS := $(FORMAL_RESULTS)
+formal-ci: FORMAL_RUNS := $(FORMAL_CI_RESULTS)
+formal-ci: FORMAL_JOBS := $(shell nproc)
+
+formal formal-ci:
 	@missing=""; for tool in $(FORMAL_TOOLS); do \
 	  command -v $$tool > /dev/null || missing="$$missing $$tool"; \
 	done; \
 	if [[ -n $$missing ]]; then echo "formal: not installed:$$missing"; exit 1; fi
-	@rm -f $(FORMAL_RESULTS)
-	@echo "Running $(words $(FORMAL_PROOFS)) proofs and $(words $(FORMAL_FAULTS)) planted faults at the $(or $(SIZE),full) size, $(FORMAL_JOBS) at a time"
+	@rm -f $(FORMAL_RUNS)
+	@echo "Running $(words $(FORMAL_RUNS)) proofs and planted faults, $(FORMAL_JOBS) at a time. Runs named _ind or -proof are at the proof size, the others at the $(or $(SIZE),full) size."
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) -f $(firstword $(MAKEFILE_LIST)) $(FORMAL_RESULTS) || true; \
+	$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) -f $(firstword $(MAKEFILE_LIST)) $(FORMAL_RUNS) || true; \
 	echo "Formal results"; status=0; \
 	printf '%-20s %-6s %-26s %8s\n' run result scope seconds; \
-	for result in $(FORMAL_RESULTS); do \
+	for result in $(FORMAL_RUNS); do \
 	  run=$$(basename $$result .result); \
 	  if [[ -f $$result ]]; then \
 	    IFS='|' read -r verdict scope seconds detail < $$result; \
@@ -77,13 +96,13 @@ formal:
 	else echo "formal: FAILED"; fi; \
 	exit $$status
 
-# The same run for CI, with one run per core
-formal-ci: FORMAL_JOBS := $(shell nproc)
-formal-ci: formal
-
 $(FORMAL_SIZE_LIST): $(wildcard rtl/sizes.mk)
 	@mkdir -p $(@D)
 	@printf '%s\n' $(SIZE_DEFINES) > $@
+
+$(INDUCTION_SIZE_LIST): $(wildcard rtl/sizes.mk)
+	@mkdir -p $(@D)
+	@printf '%s\n' $(call size_defines,proof) > $@
 
 # Copy the unit, which the planted faults then change
 $(FORMAL_DIR)/rtl/unit/.done: $(FORMAL_RTL)
@@ -101,13 +120,13 @@ $(FAULT_UNITS): $(FORMAL_DIR)/rtl/fault-%/.done: $(FORMAL_DIR)/rtl/unit/.done
 	fi
 	@touch $@
 
-# $(call formal_run,RUN,TASK,RTL DIR,EXPECTED STATUS,FAULT)
+# $(call formal_run,RUN,TASK,RTL DIR,EXPECTED STATUS,FAULT,SIZE LIST)
 # A result file holds verdict|scope|seconds|detail.
 define formal_run
 	@echo "START $(1)"
 	@rm -rf $(FORMAL_DIR)/$(1)
 	@start=$$(date +%s); \
-	BZD_FV_RTL=$(abspath $(3)) BZD_FV_SIZE=$(abspath $(FORMAL_SIZE_LIST)) timeout $(FORMAL_TIME_LIMIT) $(SBY) -f -d $(FORMAL_DIR)/$(1) $(FORMAL_SBY) $(2) \
+	BZD_FV_RTL=$(abspath $(3)) BZD_FV_SIZE=$(abspath $(or $(6),$(FORMAL_SIZE_LIST))) timeout $(FORMAL_TIME_LIMIT) $(SBY) -f -d $(FORMAL_DIR)/$(1) $(FORMAL_SBY) $(2) \
 	  > $(FORMAL_DIR)/$(1).log 2>&1; \
 	seconds=$$(( $$(date +%s) - start )); \
 	dir=$(FORMAL_DIR)/$(1); \
@@ -130,7 +149,13 @@ endef
 $(FAULT_RESULTS): $(FORMAL_DIR)/fault-%.result: $(FORMAL_DIR)/rtl/fault-%/.done $(FORMAL_SBY) $(FORMAL_SIZE_LIST)
 	$(call formal_run,fault-$*,$(or $(FAULT_$*_TASK),$*),$(FORMAL_DIR)/rtl/fault-$*,FAIL,$(FAULT_$*_FILE): $(FAULT_$*_TO))
 
+$(INDUCTION_FAULT_RESULTS): $(FORMAL_DIR)/fault-%-proof.result: $(FORMAL_DIR)/rtl/fault-%/.done $(FORMAL_SBY) $(INDUCTION_SIZE_LIST)
+	$(call formal_run,fault-$*-proof,$(or $(FAULT_$*_TASK),$*),$(FORMAL_DIR)/rtl/fault-$*,FAIL,$(FAULT_$*_FILE): $(FAULT_$*_TO),$(INDUCTION_SIZE_LIST))
+
 $(PROOF_RESULTS): $(FORMAL_DIR)/%.result: $(FORMAL_DIR)/rtl/unit/.done $(FORMAL_SBY) $(FORMAL_SIZE_LIST)
 	$(call formal_run,$*,$*,$(FORMAL_DIR)/rtl/unit,PASS,)
+
+$(INDUCTION_RESULTS): $(FORMAL_DIR)/%.result: $(FORMAL_DIR)/rtl/unit/.done $(FORMAL_SBY) $(INDUCTION_SIZE_LIST)
+	$(call formal_run,$*,$*,$(FORMAL_DIR)/rtl/unit,PASS,,$(INDUCTION_SIZE_LIST))
 
 .PHONY: formal formal-ci
