@@ -14,6 +14,7 @@ module bzd_tracker_chk
     input logic           [NUM_TRACKERS-1:0] compack_due,
     input logic           [NUM_TRACKERS-1:0] follow_pend,
     input logic           [NUM_TRACKERS-1:0] follow_busy,
+    input logic           [NUM_TRACKERS-1:0] data_sent,
     input logic           [   TRK_CNT_W-1:0] free_count,
     input logic                              retiring,
 
@@ -228,6 +229,7 @@ module bzd_tracker_chk
     logic                    fwd_data_sent;
     logic                    owed;
     logic                    owed_last;
+    logic                    compack_seen;
 
     assign alloc_hit[i] = (alloc_valid[0] && alloc_tid[0] == TRK_W'(i)) ||
         (alloc_valid[1] && alloc_tid[1] == TRK_W'(i));
@@ -289,10 +291,13 @@ module bzd_tracker_chk
       if (!rst_n || alloc_hit[i]) begin
         follow_done   <= 1'b0;
         fwd_data_sent <= 1'b0;
+        compack_seen  <= 1'b0;
       end else begin
         if (follow_fire[i]) follow_done <= 1'b1;
         if (ack_accept && ack.opcode == OP_FWDACK && ack.tracker == TRK_W'(i))
           fwd_data_sent <= ack.data_sent;
+        if (ack_accept && ack.opcode == OP_COMPACK && ack.tracker == TRK_W'(i))
+          compack_seen <= 1'b1;
       end
     end
 
@@ -346,6 +351,27 @@ module bzd_tracker_chk
     a_follow_sent_at_retire :
     assert property (@(posedge clk) disable iff (!rst_n)
         active_last && !active[i] |-> follow_done == owed_last);
+
+    // Keep the flags and the follow-up in step with the messages of this use
+    a_rlog_legal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active[i] |-> trk[i].rlog <= RLOG_W'(MAX_RLOG));
+    a_compack_flag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active[i] |-> compack_due[i] == (trk[i].expect_compack && !compack_seen));
+    a_data_sent_flag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active[i] |-> data_sent[i] == fwd_data_sent);
+    a_follow_not_before_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active[i] && count != '0 |-> !follow_pend[i] && !follow_busy[i] && !follow_done);
+    a_follow_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        follow_pend[i] || follow_busy[i] |->
+        active[i] && count == '0 && !follow_done && owed && !(follow_pend[i] && follow_busy[i]));
+    a_follow_settled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active[i] && count == '0 && !follow_pend[i] && !follow_busy[i] |-> follow_done == owed);
   end
 
   // Take data only after the snoop that asked for it has left
@@ -529,6 +555,7 @@ bind bzd_tracker bzd_tracker_chk u_bzd_tracker_chk (
     .compack_due   (compack_due),
     .follow_pend   (follow_pend),
     .follow_busy   (follow_busy),
+    .data_sent     (u_pool.data_sent),
     .free_count    (free_count),
     .retiring      (srch.retiring),
     .alloc_valid   (alloc_valid),
