@@ -2,16 +2,17 @@
 locks locks_props queue_cut retire_cut bounded
 hold hold_props queue_cut search_cut retire_cut bounded
 count count_props queue_cut search_cut bounded
-ack ack_props queue_cut search_cut
+ack ack_props queue_cut search_cut unbounded
 retry retry_props pool_cut bounded
 progress progress_props retire_cut bounded
 ack_bmc ack_props queue_cut search_cut bounded
-locks_ind locks_props queue_cut retire_cut
-count_ind count_props queue_cut search_cut
+locks_ind locks_props queue_cut retire_cut unbounded
+count_ind count_props queue_cut search_cut unbounded
+life life_props queue_cut search_cut
 
 [options]
 bounded: mode bmc
-~bounded: mode prove
+unbounded: mode prove
 vcd off
 locks: depth 13
 hold: depth 10
@@ -22,6 +23,8 @@ progress: depth 20
 ack_bmc: depth 8
 locks_ind: depth 2
 count_ind: depth 2
+life: mode cover
+life: depth 24
 
 [engines]
 smtbmc bitwuzla
@@ -33,6 +36,7 @@ ack_props: read_slang --top bzd_tracker_fv -f bzd_tracker_fv.f bzd_tracker_fv_ac
 retry_props: read_slang --top bzd_tracker_fv -f bzd_tracker_fv.f bzd_tracker_fv_retry.sv
 progress_props: read_slang --top bzd_tracker_fv -f bzd_tracker_fv.f bzd_tracker_fv_progress.sv
 hold_props: read_slang --top bzd_tracker_fv -f bzd_tracker_fv.f bzd_tracker_fv_hold.sv
+life_props: read_slang --top bzd_tracker_fv -f bzd_tracker_fv.f bzd_tracker_fv_count.sv bzd_tracker_fv_life.sv
 prep -top bzd_tracker_fv
 queue_cut: select -assert-count 5 w:u_dut.u_retry_queue.rq_valid w:u_dut.u_retry_queue.rq_id w:u_dut.u_retry_queue.rq_req w:u_dut.u_retry_queue.rq_free w:u_dut.u_retry_queue.rq_empty
 search_cut: select -assert-count 2 w:u_dut.u_search.blk_hit w:u_dut.u_search.reg_hit
@@ -94,3 +98,5 @@ ack_props: dv/formal/sby/bzd_tracker_fv_ack.sv
 retry_props: dv/formal/sby/bzd_tracker_fv_retry.sv
 progress_props: dv/formal/sby/bzd_tracker_fv_progress.sv
 hold_props: dv/formal/sby/bzd_tracker_fv_hold.sv
+life_props: dv/formal/sby/bzd_tracker_fv_count.sv
+life_props: dv/formal/sby/bzd_tracker_fv_life.sv

@@ -17,12 +17,14 @@ FORMAL_SIZE_LIST := $(FORMAL_DIR)/size-$(or $(SIZE),full).f
 # Proofs on the unchanged unit, each a task of the .sby file
 FORMAL_PROOFS := locks hold count ack retry progress
 
-# Proofs by k-induction at the proof size, whatever SIZE gives, and the planted faults that
-# show them able to fail. An induction step that fails leaves the task undecided rather than
-# failed, so each fault runs the bounded task of the same properties at that size.
+# Proofs by k-induction at the proof size, whatever SIZE gives, a cover of two whole uses of a
+# tracker at that size, and the planted faults that show the proofs able to fail. An
+# induction step that fails leaves the task undecided rather than failed, so each fault runs
+# the bounded task of the same properties at that size.
 INDUCTION_SIZE_LIST := $(FORMAL_DIR)/size-induction.f
-FORMAL_INDUCTION := locks_ind count_ind
+FORMAL_INDUCTION := locks_ind count_ind life
 INDUCTION_FAULTS := locks count
+INDUCTION_RUNS := $(FORMAL_INDUCTION) $(INDUCTION_FAULTS:%=fault-%-proof)
 
 # The quick set that CI runs. The bounded lock and count proofs at the size SIZE gives are
 # left to make formal, since the induction proofs cover those properties at the proof size.
@@ -76,7 +78,8 @@ formal formal-ci:
 	done; \
 	if [[ -n $$missing ]]; then echo "formal: not installed:$$missing"; exit 1; fi
 	@rm -f $(FORMAL_RUNS)
-	@echo "Running $(words $(FORMAL_RUNS)) proofs and planted faults, $(FORMAL_JOBS) at a time. Runs named _ind or -proof are at the proof size, the others at the $(or $(SIZE),full) size."
+	@echo "Running $(words $(FORMAL_RUNS)) proofs and planted faults, $(FORMAL_JOBS) at a time"
+	@echo "At the proof size: $(INDUCTION_RUNS). The others at the $(or $(SIZE),full) size."
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) -f $(firstword $(MAKEFILE_LIST)) $(FORMAL_RUNS) || true; \
 	echo "Formal results"; status=0; \
@@ -133,10 +136,13 @@ define formal_run
 	status=$$(awk '{print $$1; exit}' $$dir/status 2> /dev/null); \
 	mode=$$(awk '$$1 == "mode" {print $$2}' $$dir/config.sby 2> /dev/null); \
 	depth=$$(awk '$$1 == "depth" {print $$2}' $$dir/config.sby 2> /dev/null); \
-	where=$$(grep -m 1 -o 'failed assertion [^ ]* at [^ ]*' $$dir/logfile.txt 2> /dev/null | awk '{print $$NF}'); \
+	where=$$(grep -m 1 -o 'failed assertion [^ ]* at [^ ]*\( step [0-9]*\)\?' $$dir/logfile.txt 2> /dev/null | awk '{print $$5 ($$6 == "step" ? " in step " $$7 : "")}'); \
+	reached=$$(grep -m 1 -o 'Reached cover statement .* in step [0-9]*' $$dir/logfile.txt 2> /dev/null | awk '{print $$NF}'); \
 	if [[ $$mode == prove ]]; then scope="full, k-induction $$depth"; \
+	elif [[ $$mode == cover ]]; then scope="cover, $$depth cycles"; \
 	else scope="bounded, $$depth cycles"; fi; \
 	if [[ -z $$status ]]; then line="FAIL|$$scope|$$seconds|no answer within $(FORMAL_TIME_LIMIT) s, see $$dir.log"; \
+	elif [[ $(4) == PASS && $$status == PASS && $$mode == cover ]]; then line="PASS|$$scope|$$seconds|reached in cycle $$reached"; \
 	elif [[ $(4) == PASS && $$status == PASS ]]; then line="PASS|$$scope|$$seconds|proved"; \
 	elif [[ $(4) == PASS ]]; then line="FAIL|$$scope|$$seconds|$$status at $$where, see $$dir/logfile.txt"; \
 	elif [[ $$status == FAIL ]]; then line="PASS|$$scope|$$seconds|fault caught at $$where ($(5))"; \
