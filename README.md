@@ -119,10 +119,6 @@ request over the window. Layout (`make pnr`) has not been run.
 
 ## Known issues
 
-- The mutant `m12` survives: it changes only the tracker and generation
-  recorded for a park that waits on nothing, which no port shows. No
-  equivalence proof has finished, and both waivers of the mutant table are
-  taken (doc/mutants.rst).
 - A Put waits behind a GetS, GetM or Upgrade that request in holds for a
   tracker credit, so its first flit can come later than 8 cycles while every
   tracker is in use (design review C7).
@@ -141,8 +137,9 @@ request over the window. Layout (`make pnr`) has not been run.
 - A hostile core that answers a recovery BackInv can write any block of the
   recovered region to the LLC, and the specification gives no bound for many
   overlapping recoveries within the storm bound of 4,000 cycles.
-- ECC log records carry address 0, also for a recovery, which rebuilds the
-  address.
+- A lookup that invalidates a lost key and recovers a lost body in one
+  decision logs only the lost key, so the address of that recovery is in no
+  error-log record.
 - The harness answers requests that a new mapping sends to another home from a
   stand-in home that serves them from memory, so coherence at other homes is
   not modelled.
