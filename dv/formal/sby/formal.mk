@@ -137,12 +137,12 @@ define formal_run
 	mode=$$(awk '$$1 == "mode" {print $$2}' $$dir/config.sby 2> /dev/null); \
 	depth=$$(awk '$$1 == "depth" {print $$2}' $$dir/config.sby 2> /dev/null); \
 	where=$$(grep -m 1 -o 'failed assertion [^ ]* at [^ ]*\( step [0-9]*\)\?' $$dir/logfile.txt 2> /dev/null | awk '{print $$5 ($$6 == "step" ? " in step " $$7 : "")}'); \
-	reached=$$(grep -m 1 -o 'Reached cover statement .* in step [0-9]*' $$dir/logfile.txt 2> /dev/null | awk '{print $$NF}'); \
+	reached=$$(grep -m 1 -o 'Reached cover statement in step [0-9]*' $$dir/logfile.txt 2> /dev/null | awk '{print $$NF}'); \
 	if [[ $$mode == prove ]]; then scope="full, k-induction $$depth"; \
 	elif [[ $$mode == cover ]]; then scope="cover, $$depth cycles"; \
 	else scope="bounded, $$depth cycles"; fi; \
 	if [[ -z $$status ]]; then line="FAIL|$$scope|$$seconds|no answer within $(FORMAL_TIME_LIMIT) s, see $$dir.log"; \
-	elif [[ $(4) == PASS && $$status == PASS && $$mode == cover ]]; then line="PASS|$$scope|$$seconds|reached in cycle $$reached"; \
+	elif [[ $(4) == PASS && $$status == PASS && $$mode == cover ]]; then line="PASS|$$scope|$$seconds|reached in step $$reached"; \
 	elif [[ $(4) == PASS && $$status == PASS ]]; then line="PASS|$$scope|$$seconds|proved"; \
 	elif [[ $(4) == PASS ]]; then line="FAIL|$$scope|$$seconds|$$status at $$where, see $$dir/logfile.txt"; \
 	elif [[ $$status == FAIL ]]; then line="PASS|$$scope|$$seconds|fault caught at $$where ($(5))"; \
