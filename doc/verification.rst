@@ -1194,23 +1194,40 @@ longest acknowledgement delay, any test         511 cycles      507 cycles
 Formal proofs
 -------------
 
-SymbiYosys proves properties of ``bzd_tracker`` at the full size of the
-package (64 trackers, 128-bit pending bitmaps, 32 retry entries). A harness
-(``dv/formal/sby/bzd_tracker_fv.sv``) instantiates the unit and plays the
-lookup pipeline against it. One property module per group is bound into the
-harness, and ``dv/formal/sby/bzd_tracker.sby`` holds one task per group. The
-proofs read the unit's files unchanged.
+SymbiYosys proves properties of ``bzd_tracker`` at two sizes. The first six
+tasks below run at the size that ``SIZE`` selects, which is the full size of the package
+(64 trackers, 128-bit pending bitmaps, 32 retry entries) unless you give
+another. Lock exclusion and the acknowledgement count are also proved for
+every reachable state by k-induction at the proof size of ``rtl/sizes.mk``
+(8 cores, 8 trackers, 64 sets, 4 retry entries), whatever ``SIZE`` gives. A
+harness (``dv/formal/sby/bzd_tracker_fv.sv``) instantiates the unit and plays
+the lookup pipeline against it. One property module per group is bound into
+the harness, and ``dv/formal/sby/bzd_tracker.sby`` holds one task per group.
+The proofs read the unit's files unchanged.
 
 Running the proofs
 ^^^^^^^^^^^^^^^^^^
 
-You run every proof and every planted fault with ``make formal``, or with
-``make formal-ci``, which is the same run with one proof per core. Each run
-prints a ``START`` and a ``DONE`` line, and the target ends with a summary of
-every run (result, whether it is full or bounded, its depth and its time in
-seconds) and its own total time. The exit status is not zero when a proof fails
-or gives no answer, when a planted fault is not caught, or when a tool is
-missing. ``FORMAL_JOBS`` (8) sets the runs in parallel and
+====================== =====================================================
+Command                Runs
+====================== =====================================================
+``make formal``        every proof and every planted fault below
+``make formal-ci``     the quick set that CI runs: ``hold``, ``ack``,
+                       ``retry``, ``progress``, both induction proofs, the
+                       ``life`` cover and every planted fault, one run per
+                       core
+====================== =====================================================
+
+The bounded ``locks`` and ``count`` proofs at the full size are the long runs,
+so only ``make formal`` runs them. In CI their properties are covered by the
+induction proofs at the proof size.
+
+Each run prints a ``START`` and a ``DONE`` line, and the target ends with a
+summary of every run (result, whether it is full or bounded, its depth and its
+time in seconds) and its own total time. The ``_ind`` runs, ``life`` and
+the ``-proof`` faults are at the proof size. The exit status is not zero when a proof
+fails or gives no answer, when a planted fault is not caught, or when a tool
+is missing. ``FORMAL_JOBS`` (8) sets the runs in parallel and
 ``FORMAL_TIME_LIMIT`` (1,800 seconds) limits each run. The logs and
 counterexamples of a run are in ``build/formal/RUN/``.
 
@@ -1222,10 +1239,10 @@ Harness and assumptions
 ^^^^^^^^^^^^^^^^^^^^^^^
 
 The harness issues at most one lookup per cycle, either the oldest ready retry
-entry or a new request, and carries it from S1 to S5. Response in, the snoop
-reports on ``sent``, the two follow-up sinks, the region size, the request
-fields and the allocation fields are unconstrained except by the following
-contracts from the microarchitecture notes.
+entry or a new request, and carries it from S1 to S5. Response in (the early
+mark included), the snoop reports on ``sent``, the two follow-up sinks, the
+region size, the request fields and the allocation fields are unconstrained
+except by the following contracts from the microarchitecture notes.
 
 * Reset is asserted in the first cycle only.
 * A new request issues only when the free retry entries exceed the new
@@ -1266,62 +1283,114 @@ Properties
 
 A bounded proof of depth N checks cycles 0 to N-1, where cycle 0 is the reset
 cycle. The first lookup issues in cycle 1 and reaches S5 in cycle 5. A proof by
-k-induction holds in every reachable state.
+k-induction holds in every reachable state, so it covers every number of
+tracker lifetimes.
 
-============ ====================================================== ====================
-Task         Property                                               Result
-============ ====================================================== ====================
-``locks``    Apart from recoveries, at most one active block lock   13 cycles
-             on any block, and at most one region victim lock per
-             owner. No request tracker younger than an active
-             recovery locks one of the recovery's blocks. Block,
-             owner and recovery are chosen freely for the trace,
-             and only recoveries that lock the chosen block are
-             started.
-``hold``     The hold of a chosen recovery is set while an older    10 cycles
-             tracker whose lock shares a block with it is active,
-             and is set otherwise only in the cycle after its
-             allocation or after such a tracker was last active.
-``count``    For any tracker, a count decrements only when it is    12 cycles, snooped
-             not zero and exactly once per accepted InvAck or       cores 0 to 7
-             FwdAck. Once zero it stays zero, and the tracker
-             retires only at zero. Pending bits clear as the
-             screening table says. The follow-up is sent once,
-             after zero, on its own channel with the tracker's
-             fields and generation, only when owed (ReadSend,
-             GrantM, or a forward whose FwdAck had ``data_sent``
-             0). A retired tracker had its CompAck when expected.
-``ack``      For any tracker, an acknowledgement or data message    full proof,
-             is accepted exactly when it is valid, ready, the       k-induction of
-             tracker is active with the same generation, and the    depth 2
-             screening table awaits it, snoop reports included.
-             The property collects that tracker's reports itself.
-             An accepted InvAck, FwdAck or CompAck offered again
-             during the same use of any tracker is rejected.
-``retry``    A new park always finds an entry, free plus used       17 cycles
-             entries equal 32, and the free count equals the
-             parked requests not yet decided. A watched request
-             stays in exactly one entry until it is decided, is
-             issued only while parked, and never appears again
-             after its decision. A second request parked after it
-             is never issued while the first is ready.
-``progress`` No entry waits for two consecutive cycles while its    20 cycles
-             condition holds (its tracker and generation not
-             active, no active tracker in its set, or at least two
-             free trackers).
-============ ====================================================== ====================
+============= ====================================================== ====================
+Task          Property                                               Scope
+============= ====================================================== ====================
+``locks``     Apart from recoveries, at most one active block lock   13 cycles
+              on any block, and at most one region victim lock per
+              owner. No request tracker younger than an active
+              recovery locks one of the recovery's blocks. Block,
+              owner and recovery are chosen freely for the trace,
+              and only recoveries that lock the chosen block are
+              started.
+``hold``      The hold of a chosen recovery is set while an older    10 cycles
+              tracker whose lock shares a block with it is active,
+              and is set otherwise only in the cycle after its
+              allocation or after such a tracker was last active.
+``count``     For any tracker, a count decrements only when it is    12 cycles, snooped
+              not zero and exactly once per accepted InvAck or       cores 0 to 7
+              FwdAck. Once zero it stays zero, and the tracker
+              retires only at zero. Pending bits clear as the
+              screening table says. The follow-up is sent once,
+              after zero, on its own channel with the tracker's
+              fields and generation, only when owed (ReadSend,
+              GrantM, or a forward whose FwdAck had ``data_sent``
+              0). A retired tracker had its CompAck when expected.
+``ack``       For any tracker, an acknowledgement or data message    full proof,
+              is accepted exactly when it is valid, ready, not       k-induction of
+              marked early, the tracker is active with the same      depth 2
+              generation, and the screening table awaits it, snoop
+              reports included. A block victim awaits a zero mask
+              until a BackInv is reported for it and its own bit
+              after. The property collects that tracker's reports
+              itself. An accepted InvAck, FwdAck or CompAck offered
+              again during the same use of any tracker is rejected.
+``retry``     A new park always finds an entry, free plus used       17 cycles
+              entries equal 32, and the free count equals the
+              parked requests not yet decided. A watched request
+              stays in exactly one entry until it is decided, is
+              issued only while parked, and never appears again
+              after its decision. A second request parked after it
+              is never issued while the first is ready.
+``progress``  No entry waits for two consecutive cycles while its    20 cycles
+              condition holds (its tracker and generation not
+              active, no active tracker in its set, or at least two
+              free trackers).
+``locks_ind`` The ``locks`` properties at the proof size, with the   full proof,
+              lemmas below.                                          k-induction of
+                                                                     depth 2
+``count_ind`` The ``count`` properties at the proof size, over all   full proof,
+              8 cores, with the lemmas below.                        k-induction of
+                                                                     depth 2
+``life``      A cover at the proof size: a chosen tracker is         cover, 24 cycles
+              allocated a third time after two whole uses, each
+              allocated with a count, snooped, counted to zero by
+              an accepted InvAck or FwdAck, and retired. The count
+              properties are asserted along the trace.
+============= ====================================================== ====================
 
-The count proof keeps the snooped cores of every allocation among cores 0 to
-7. Every core's pending bit and acknowledgement take the same path, and with
-128 possible targets the tenth cycle alone took the solver 7 minutes.
-The acknowledgement proof covers all 128 cores.
+The full-size count proof keeps the snooped cores of every allocation among
+cores 0 to 7. Every core's pending bit and acknowledgement take the same path,
+and with 128 possible targets the tenth cycle alone took the solver 7 minutes.
+At the proof size there are 8 cores, so no limit applies. The acknowledgement
+proof covers all 128 cores.
+
+The induction proofs rest on lemmas, which are asserted in the same tasks and
+proved with them. They are written on the unit's own state and on the lookups
+that the harness holds in S2 to S5.
+
+================================================= ==========================
+Lemma                                             Concurrent assertion
+================================================= ==========================
+``free_count`` equals the inactive trackers       ``a_free_count``
+Every active tracker's region is at most 16       ``a_rlog_legal``
+blocks
+The search key of S2 is the address of the        none, harness only
+lookup in S2
+No active lock covers the block of a lookup in    none, harness only
+S3 to S5 that is not marked as a conflict (in S3,
+neither the search result)
+The count equals the pending cores, or pending    ``a_count_pending``
+blocks of a region victim
+``compack_due`` is set exactly while an expected  ``a_compack_flag``
+CompAck has not been accepted
+The pool's ``data_sent`` equals that of the last  ``a_data_sent_flag``
+accepted FwdAck
+No follow-up is pending, waiting in a register    ``a_follow_not_before_zero``
+or sent while the count is not zero
+A pending or registered follow-up is owed, not    ``a_follow_in_flight``
+sent yet, and in one place only
+At zero with nothing pending or registered, the   ``a_follow_settled``
+follow-up was sent exactly when owed
+A registered ReadSend or GrantM carries its       ``a_llc_fields``,
+tracker's fields and generation                   ``a_rsp_fields``,
+                                                  ``a_llc_live``,
+                                                  ``a_rsp_live``
+================================================= ==========================
+
+The two harness lemmas describe the lookup pipeline, which the harness stands
+in for, so the tracker checker has nothing to bind them to.
 
 The lock exclusion, the count and follow-up properties, the acknowledgement
 table, retry entry conservation, the age order and the wake bound are also
 concurrent assertions in ``bzd_tracker_chk`` and ``bzd_retry_queue_chk``, and
 run in every simulation of the unit and the top level. The checker computes the
 screening table from its own copy of the snoop reports. The duplicate check
-and the watched-request properties of the retry proof have no concurrent form.
+and the watched-request properties of the retry proof have no concurrent form,
+because each follows one message or request that the proof chooses freely.
 
 Planted faults
 ^^^^^^^^^^^^^^
@@ -1330,58 +1399,96 @@ Each proof is shown able to fail. ``make formal`` applies one line below to a
 copy of the unit and runs the proof on it, and the run passes only when the
 proof fails. The lock, count, retry and wake-up faults use the bounded task of
 their proof. The acknowledgement faults use ``ack_bmc``, a bounded task of 8
-cycles.
+cycles. A failed induction step leaves a task undecided rather than failed, so
+the lock and count faults are also run at the proof size on the bounded tasks
+of the same properties and lemmas (``fault-locks-proof`` and
+``fault-count-proof``).
 
-============ ======================= =========================================== =====================
-Fault        File                    Faulty line                                 Caught in cycle
-============ ======================= =========================================== =====================
-``locks``    bzd_tracker_search.sv   ``block_match`` requires ``region_lock``    10, two block locks
-``count``    bzd_tracker_screen.sv   an accepted FwdData also decrements         7, count steps down
-``ack``      bzd_tracker_screen.sv   ``entry_live`` ignores the generation       6, late ack accepted
-``ack_sent`` bzd_tracker_screen.sv   a request tracker ignores ``sent_cores``    not recorded, caught
-``hold``     bzd_tracker_hold.sv     the overlap ignores the older lock's size   not recorded, caught
-``retry``    bzd_retry_queue.sv      a new entry's older set is ``~used``        7, entry in flight
-``progress`` bzd_retry_queue.sv      a set wake also needs the tracker id        8, entry still waits
-============ ======================= =========================================== =====================
+The step is the cycle of the first failed assertion, counted from the reset
+cycle as step 0.
+
+===================== ===================== ========================================= ==================================
+Run                   File                  Faulty line                               Caught
+===================== ===================== ========================================= ==================================
+``fault-locks``       bzd_tracker_search.sv ``block_match`` requires ``region_lock``  step 7, lock on the block of an
+                                                                                      unmarked lookup (lemma)
+``fault-count``       bzd_tracker_screen.sv an accepted FwdData also decrements       step 8, count steps down
+``fault-ack``         bzd_tracker_screen.sv ``entry_live`` ignores the generation     step 6, late ack accepted
+``fault-ack_sent``    bzd_tracker_screen.sv a request tracker ignores ``sent_cores``  step 6, ack accepted before
+                                                                                      its snoop
+``fault-hold``        bzd_tracker_hold.sv   the overlap ignores the older lock's size step 8, hold clear while blocked
+``fault-retry``       bzd_retry_queue.sv    a new entry's older set is ``~used``      step 7, issued entry not in flight
+``fault-progress``    bzd_retry_queue.sv    a set wake also needs the tracker id      step 8, entry still waits
+``fault-locks-proof`` bzd_tracker_search.sv as ``fault-locks``, at the proof size     step 7, as ``fault-locks``
+``fault-count-proof`` bzd_tracker_screen.sv as ``fault-count``, at the proof size     step 8, count steps down
+===================== ===================== ========================================= ==================================
 
 Results
 ^^^^^^^
 
-``make formal-ci`` gave the results below on 8 cores, five runs at a time,
-while top-level tests shared the machine. The whole target took 554 seconds.
+``make formal`` gave the results below with three runs at a time
+(``FORMAL_JOBS=3``) on a machine whose load average stayed near 30 on 8
+cores, so most times are several times those of an idle machine (the ``hold``
+proof took 97 seconds on a lighter load and 412 here). That run read the unit
+before the error log record of the screen gained its way and region fields, a
+change that no property reads. The runs at the proof size were then repeated
+on the unit with that change, at a load average near 10, and the table gives
+those times (the first run took 387 seconds for ``locks_ind``, 95 for
+``count_ind`` and 22 for ``life``). The whole target took 3,086 seconds and
+failed only on the full-size ``locks`` run. ``make formal-ci`` was not run as
+a whole.
 
-============== ======== ========================== =========
-Run            Result   Scope                      Seconds
-============== ======== ========================== =========
-locks          pass     bounded, 13 cycles         417
-hold           pass     bounded, 10 cycles         97
-count          pass     bounded, 12 cycles         249
-ack            pass     full, k-induction 2        115
-retry          pass     bounded, 17 cycles         406
-progress       pass     bounded, 20 cycles         457
-fault-locks    caught   bounded, 13 cycles         94
-fault-hold     caught   bounded, 10 cycles         81
-fault-count    caught   bounded, 12 cycles         67
-fault-ack      caught   bounded, 8 cycles          60
-fault-ack_sent caught   bounded, 8 cycles          55
-fault-retry    caught   bounded, 17 cycles         52
-fault-progress caught   bounded, 20 cycles         78
-============== ======== ========================== =========
+===================== ======== ========================== =========
+Run                   Result   Scope                      Seconds
+===================== ======== ========================== =========
+locks_ind             pass     full, k-induction 2        48
+count_ind             pass     full, k-induction 2        13
+life                  reached  cover, step 14             18
+locks                 none     bounded, 12 of 13 cycles   1,800
+hold                  pass     bounded, 10 cycles         412
+count                 pass     bounded, 12 cycles         1,143
+ack                   pass     full, k-induction 2        505
+retry                 pass     bounded, 17 cycles         992
+progress              pass     bounded, 20 cycles         745
+fault-locks           caught   bounded, 13 cycles         550
+fault-hold            caught   bounded, 10 cycles         410
+fault-count           caught   bounded, 12 cycles         498
+fault-ack             caught   bounded, 8 cycles          204
+fault-ack_sent        caught   bounded, 8 cycles          237
+fault-retry           caught   bounded, 17 cycles         206
+fault-progress        caught   bounded, 20 cycles         359
+fault-locks-proof     caught   bounded, 13 cycles         14
+fault-count-proof     caught   bounded, 12 cycles         13
+===================== ======== ========================== =========
 
-The lock proof reached 16 cycles before recovery joined the harness. With
+The ``life`` cover shows that the harness lets one tracker go through two
+whole uses and start a third within steps 0 to 14, so the assumptions of the
+induction proofs do not rule out whole tracker lifetimes.
+
+The full-size ``locks`` run checked cycles 0 to 11 and gave no answer for
+cycle 12 within its 1,800 seconds, so the run failed and ``make formal``
+exited with a failure. It reached 13 cycles in 417 seconds on a lighter
+load. Before recovery joined the harness it reached 16 cycles. With
 recoveries that may start over any lock, depth 16 gave no answer within 1,800
-seconds on a loaded machine, so the task is bounded at 13 cycles.
+seconds on a loaded machine, so the task is bounded at 13 cycles. The lock
+properties themselves are proved for every reachable state at the proof size.
 
 Limits
 ^^^^^^
 
-Only the acknowledgement screen has a full proof. For the other groups,
-k-induction at full size was tried with lemmas on the search key, the lookups
-in flight, the free count, the pending bitmaps and the age matrix, with
-bitwuzla, boolector and ABC's PDR. None finished within 10 minutes, and
-bounded runs of btormc and of ABC reached fewer cycles than bitwuzla in the
-same time. Deeper or full proofs need reduced sizes, which the package does
-not offer for proofs.
+At the full size only the acknowledgement screen has a full proof. For the
+other groups, k-induction at full size was tried with lemmas on the search
+key, the lookups in flight, the free count, the pending bitmaps and the age
+matrix, with bitwuzla, boolector and ABC's PDR. None finished within 10
+minutes, and bounded runs of btormc and of ABC reached fewer cycles than
+bitwuzla in the same time. The lemmas that close the induction at the proof
+size have not been tried at the full size. The induction proofs of lock
+exclusion and the count hold at the proof size only. The unit's logic is the
+same at every size (only vector widths change), but the proofs do not cover
+the full size.
+
+The hold, retry and progress properties have no induction proof at either
+size.
 
 A generation repeats after 256 allocations of one tracker, so an
 acknowledgement delayed that long can be accepted by a later use. The
