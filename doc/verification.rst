@@ -1238,15 +1238,13 @@ Running the proofs
 Command                Runs
 ====================== =====================================================
 ``make formal``        every proof and every planted fault below
-``make formal-ci``     the quick set that CI runs: ``hold``, ``ack``,
-                       ``retry``, ``progress``, both induction proofs, the
-                       ``life`` cover and every planted fault, one run per
-                       core
+``make formal-ci``     the same runs as CI runs them, as many at a time as
+                       ``FORMAL_JOBS`` gives (CI sets it, see Continuous
+                       integration)
 ====================== =====================================================
 
-The bounded ``locks`` and ``count`` proofs at the full size are the long runs,
-so only ``make formal`` runs them. In CI their properties are covered by the
-induction proofs at the proof size.
+The bounded ``locks`` and ``count`` proofs at the full size are the long runs.
+CI runs them too, beside the induction proofs at the proof size.
 
 Each run prints a ``START`` and a ``DONE`` line, and the target ends with a
 summary of every run (result, whether it is full or bounded, its depth and its

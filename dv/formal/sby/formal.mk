@@ -26,9 +26,8 @@ FORMAL_INDUCTION := locks_ind count_ind life
 INDUCTION_FAULTS := locks count
 INDUCTION_RUNS := $(FORMAL_INDUCTION) $(INDUCTION_FAULTS:%=fault-%-proof)
 
-# The quick set that CI runs. The bounded lock and count proofs at the size SIZE gives are
-# left to make formal, since the induction proofs cover those properties at the proof size.
-FORMAL_CI_PROOFS := hold ack retry progress
+# CI runs every proof, the full-size bounded ones included
+FORMAL_CI_PROOFS := $(FORMAL_PROOFS)
 
 # Planted faults: the file, the line as written, the faulty line and the task that must fail
 # (the fault's own name when not given). Each is applied to a copy of the unit.
