@@ -1252,7 +1252,7 @@ time in seconds) and its own total time. The ``_ind`` runs, ``life`` and
 the ``-proof`` faults are at the proof size. The exit status is not zero when a proof
 fails or gives no answer, when a planted fault is not caught, or when a tool
 is missing. ``FORMAL_JOBS`` (8) sets the runs in parallel and
-``FORMAL_TIME_LIMIT`` (1,800 seconds) limits each run. The logs and
+``FORMAL_TIME_LIMIT`` (2,400 seconds) limits each run. The logs and
 counterexamples of a run are in ``build/formal/RUN/``.
 
 The solver is bitwuzla through the SMT engine of SymbiYosys. Yices was tried

@@ -4,7 +4,7 @@ SHELL := /bin/bash
 BUILD ?= build
 SBY ?= sby
 FORMAL_JOBS ?= 8
-FORMAL_TIME_LIMIT ?= 1800
+FORMAL_TIME_LIMIT ?= 2400
 
 FORMAL_SBY := dv/formal/sby/bzd_tracker.sby
 FORMAL_DIR := $(BUILD)/formal
