@@ -6,12 +6,11 @@ REGRESS_TIMEOUT ?= 3600
 REGRESS_TESTS := top_random top_ecc_random top_modes top_reset $(TOP_MODE_SUITES)
 
 # Longer runs than make test, hostile traffic at 1% as in make test: top_random issues 50,000 operations over
-# 40 sets, top_ecc_random 20,000 over 48 and each mode suite 8,000 over 16
+# 40 sets and top_ecc_random 20,000 over 48. The mode, reset and suite tests run at their own length.
 REGRESS_top_random_ARGS := +operations=50000 +sets=40
 REGRESS_top_ecc_random_ARGS := +operations=20000 +sets=48
-REGRESS_top_suite_ARGS := +operations=8000 +sets=16
 
-regress_args = $($(1)_ARGS) $(or $(REGRESS_$(1)_ARGS),$(if $(filter top_suite_%,$(1)),$(REGRESS_top_suite_ARGS)))
+regress_args = $($(1)_ARGS) $(REGRESS_$(1)_ARGS)
 
 # Build the top harness under Verilator in its own folder, then run every test on every seed, JOBS at a time.
 # Verilator rewrites only the files that change, so a second build recompiles nothing.
