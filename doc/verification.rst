@@ -31,6 +31,8 @@ Command               What it does
 ``make list-tests``   the names of all tests
 ``make model``        the Murphi models in ``dv/formal/murphi``, outside CI
 ``make synth``        synthesis of ``bzd_top`` at the slow corner
+``make gls``          the gate-level tests of the netlist of ``make synth``,
+                      outside CI
 ``make clean``        removes ``build/``
 ====================  ==========================================================
 
@@ -132,53 +134,77 @@ Verilator build of the lookup testbench
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The initial block of the lookup testbench, which runs its cases, becomes one
-C++ coroutine that Verilator cannot split. With the default options it had
-about 184,000 lines, most of them unrolled loops (over the 64 trackers, for
-one) around inlined address functions, and its file alone set the length of
-the build. The lookup testbench therefore builds under Verilator with the
-options below (``NAME_VERILATOR_FLAGS``), which the simulator does not see.
+C++ coroutine that Verilator cannot split. Verilator copies into it every task
+and function that the block calls, at every call, unless the task or function
+is marked ``/*verilator no_inline_task*/``. With the default options and every
+helper copied in, the coroutine had about 184,000 lines, and its file alone
+set the length of the build.
+
+The small helpers that the cases call most often are therefore kept out of
+line, so each is compiled once:
+
+* ``region_block_addr``, ``serial_req``, ``first_decision``,
+  ``last_decision`` and ``recovery_decision`` in the board package, which
+  take everything they read as arguments;
+* ``check``, ``req_text``, ``block_addr`` and ``make_req`` in the testbench;
+* ``push_request``, ``send``, ``wait_quiet``, ``settle``, ``send_pair``,
+  ``fill_set``, ``lock_regions`` and ``build_lost_set`` in the cases.
+
+The helpers of the testbench module read its state (``board``, ``cycle``,
+``clk`` and the request queue), and Verilator refuses such a helper out of
+line (IMPURE) unless the warning is waived. The waiver is safe for these
+helpers because the only testbench variables that they write, the request
+queue and the request count, are read only by the testbench's own processes
+and never by logic that Verilator orders. Tasks that drive the unit's inputs
+or raise the read-back and fault events (``reset_into_mode``, ``lose_entry``
+and ``dump_compare``, for example) stay inlined. If you add a helper out of
+line, keep to the same rule.
+
+The lookup testbench builds under Verilator with the options below
+(``NAME_VERILATOR_FLAGS``), which the simulator does not see. The hot code is
+compiled at Verilator's default, -Os.
 
 =====================================  ==================================================
 Option                                 Effect
 =====================================  ==================================================
-``--unroll-count 8``                   loops of more than 8 passes stay rolled, which
-                                       halves the coroutine to about 92,000 lines
+``--unroll-count 8``                   loops of more than 8 passes stay rolled
 ``--output-split 5000``,               smaller files and functions, so the rest of the
 ``--output-split-cfuncs 5000``         model builds on every job
-``-MAKEFLAGS OPT_FAST=-O0``            the hot code, the coroutine with it, is compiled
-                                       without optimization
+``-Wno-IMPURE``                        lets the helpers above stay out of line
 =====================================  ==================================================
 
-The lookup build was measured on the 8-core machine while other builds kept
+The builds below were measured on the 8-core machine while other work kept
 the load average between 28 and 57, so the wall-clock times depend mostly on
-that load. The CPU time counts Verilator and every compiler process.
+that load. The CPU time counts Verilator and every compiler process. The
+last three builds ran with 2 jobs and no hits in the compiler cache. The run
+times are the CPU time that the simulation reported for seed 1 of
+``lookup_unit`` and ``lookup_recover``, and a dash marks one not measured.
 
-=================================  ====  ===============  ==============
-Lookup testbench build             Jobs  Wall-clock time  CPU time
-=================================  ====  ===============  ==============
-default options, last clean CI     2     747 s            not recorded
-default options                    4     5,299 s          1,114 s
-options above                      2     850 s            141 s
-=================================  ====  ===============  ==============
+=========================================  =========  ==========  =========  =======  =======
+Lookup testbench build                     Coroutine  Wall-clock  Build CPU  Unit     Recover
+                                           lines      time        time       seed 1   seed 1
+=========================================  =========  ==========  =========  =======  =======
+default options, last clean CI (2 jobs)    184,000    747 s       --         --       --
+default options (4 jobs)                   184,000    5,299 s     1,114 s    27 s     --
+unroll and split, -O0, helpers inlined     92,000     850 s       141 s      198 s    --
+address and decision helpers apart, -O1    48,800     450 s       395 s      34.4 s   --
+every helper above apart, -O1              16,100     150 s       153 s      33.4 s   9.3 s
+every helper above apart, -Os              16,100     141 s       156 s      30.0 s   7.5 s
+=========================================  =========  ==========  =========  =======  =======
 
-With the default options the coroutine file alone took over 12 minutes of
-CPU time, and every other file had been compiled within the first 6 minutes
-of the build.
-
-The hot code at -O0 runs slower. Seed 1 of ``lookup_unit`` passed on both
-builds, and took 27 seconds of CPU time on the default build against 198
-seconds on the build with the options above. For the three seeds of
-``lookup_unit`` the build and runs take about 1,195 seconds of CPU time with
-the default options and about 735 seconds with the options above. The same
+The last row is the one in use. Every seed 1 run passed, and the runs on
+the last three builds printed the same lines and the same count of checks (1,228,345 for ``lookup_unit`` and 155,328 for
+``lookup_recover``). Every seed of both tests then passed under both
+simulators. Under Verilator the three seeds of ``lookup_unit`` took 32.7,
+32.0 and 33.3 seconds of CPU time and the two of ``lookup_recover`` 8.9 and
+8.1 seconds. For the three seeds of ``lookup_unit``, the build and runs take
+about 1,195 seconds of CPU time with the default options, about 735 seconds
+with unroll and split at -O0, and about 254 seconds now. The same
 saving applies to every mutant run of ``lookup_unit``, since each builds the
-testbench anew. -O1 for the hot code was also tried, and the
-coroutine file alone took more than 4 minutes of CPU time before the build
-was stopped. Function inlining, which makes up most of what remains of the
-coroutine, cannot be turned off for this testbench, because Verilator then
-refuses its functions that reach into the testbench (IMPURE).
+testbench anew.
 
 The tracker testbench has the same shape (one coroutine of about 80,000
-lines) and keeps the default options. With the options above its Verilator
+lines) and keeps the default options. With unroll and split at -O0 its Verilator
 run alone took about 6.6 minutes of CPU time, against about half a minute
 for its coverage build with the default options, and its build was not
 finished when it was stopped, so the options were not adopted for it.
@@ -586,7 +612,7 @@ top_modes              1 2        register sequence: MODE write in the first    
                                   with 1% hostile messages, requests held at
                                   request in across each switch and re-sent to the
                                   stand-in home (R11)
-top_errors             1          error log one event at a time (reserved opcode,  known issue
+top_errors             1          error log one event at a time (reserved opcode,  passes     
                                   wrong class, misrouted, out-of-range requester,
                                   unexpected ack, stale Put and Upgrade, response
                                   in drops, refused MODE write) with type, source,
@@ -649,12 +675,12 @@ top_compress           1          32,768 private blocks in whole regions at     
 top_registers          1          response-in framing and rejected responses,      passes
                                   register map, unmapped reads, refused MODE
                                   writes only when refused
-top_ecc                1          single-bit and one-copy key errors corrected,    known issue
+top_ecc                1          single-bit and one-copy key errors corrected,    passes     
                                   counted and written back, a lost body in an
                                   invalid way, the fields of corrected records in
                                   plain and hashed modes and in a flush step (see
                                   ECC tests)
-top_ecc_recovery       1          lost keys, lost bodies of block and region       known issue
+top_ecc_recovery       1          lost keys, lost bodies of block and region       passes     
                                   entries, the full dirty 16-block region (R7),
                                   several lost ways of one set, a locked entry,
                                   recovery beside a grant in flight (D4), a PutM
@@ -665,11 +691,6 @@ top_ecc_random         1 2        the traffic of ``top_random`` with errors of  
 tracker_fields         1          acknowledgement fields that a tracker must       passes
                                   ignore (unused masks)
 ====================== ========== ================================================ ===========
-
-dv/known_issues.txt lists ``top_errors``, because the design accepts an
-answer that response in took before its snoop left when the answer is screened
-after that, and ``top_ecc`` and ``top_ecc_recovery``, because the design does
-not yet fill the way, region and address fields of ECC records.
 
 The six mode suites at two seeds add about ten minutes of CPU time to
 ``make test``, about two minutes on 8 cores.
@@ -1199,24 +1220,39 @@ longest acknowledgement delay, any test         511 cycles      507 cycles
 Formal proofs
 -------------
 
-SymbiYosys proves properties of ``bzd_tracker`` at the full size of the
-package (64 trackers, 128-bit pending bitmaps, 32 retry entries). A harness
-(``dv/formal/sby/bzd_tracker_fv.sv``) instantiates the unit and plays the
-lookup pipeline against it. One property module per group is bound into the
-harness, and ``dv/formal/sby/bzd_tracker.sby`` holds one task per group. The
-proofs read the unit's files unchanged.
+SymbiYosys proves properties of ``bzd_tracker`` at two sizes. The first six
+tasks below run at the size that ``SIZE`` selects, which is the full size of the package
+(64 trackers, 128-bit pending bitmaps, 32 retry entries) unless you give
+another. Lock exclusion and the acknowledgement count are also proved for
+every reachable state by k-induction at the proof size of ``rtl/sizes.mk``
+(8 cores, 8 trackers, 64 sets, 4 retry entries), whatever ``SIZE`` gives. A
+harness (``dv/formal/sby/bzd_tracker_fv.sv``) instantiates the unit and plays
+the lookup pipeline against it. One property module per group is bound into
+the harness, and ``dv/formal/sby/bzd_tracker.sby`` holds one task per group.
+The proofs read the unit's files unchanged.
 
 Running the proofs
 ^^^^^^^^^^^^^^^^^^
 
-You run every proof and every planted fault with ``make formal``, or with
-``make formal-ci``, which is the same run with one proof per core. Each run
-prints a ``START`` and a ``DONE`` line, and the target ends with a summary of
-every run (result, whether it is full or bounded, its depth and its time in
-seconds) and its own total time. The exit status is not zero when a proof fails
-or gives no answer, when a planted fault is not caught, or when a tool is
-missing. ``FORMAL_JOBS`` (8) sets the runs in parallel and
-``FORMAL_TIME_LIMIT`` (1,800 seconds) limits each run. The logs and
+====================== =====================================================
+Command                Runs
+====================== =====================================================
+``make formal``        every proof and every planted fault below
+``make formal-ci``     the same runs as CI runs them, as many at a time as
+                       ``FORMAL_JOBS`` gives (CI sets it, see Continuous
+                       integration)
+====================== =====================================================
+
+The bounded ``locks`` and ``count`` proofs at the full size are the long runs.
+CI runs them too, beside the induction proofs at the proof size.
+
+Each run prints a ``START`` and a ``DONE`` line, and the target ends with a
+summary of every run (result, whether it is full or bounded, its depth and its
+time in seconds) and its own total time. The ``_ind`` runs, ``life`` and
+the ``-proof`` faults are at the proof size. The exit status is not zero when a proof
+fails or gives no answer, when a planted fault is not caught, or when a tool
+is missing. ``FORMAL_JOBS`` (8) sets the runs in parallel and
+``FORMAL_TIME_LIMIT`` (2,400 seconds) limits each run. The logs and
 counterexamples of a run are in ``build/formal/RUN/``.
 
 The solver is bitwuzla through the SMT engine of SymbiYosys. Yices was tried
@@ -1227,10 +1263,10 @@ Harness and assumptions
 ^^^^^^^^^^^^^^^^^^^^^^^
 
 The harness issues at most one lookup per cycle, either the oldest ready retry
-entry or a new request, and carries it from S1 to S5. Response in, the snoop
-reports on ``sent``, the two follow-up sinks, the region size, the request
-fields and the allocation fields are unconstrained except by the following
-contracts from the microarchitecture notes.
+entry or a new request, and carries it from S1 to S5. Response in (the early
+mark included), the snoop reports on ``sent``, the two follow-up sinks, the
+region size, the request fields and the allocation fields are unconstrained
+except by the following contracts from the microarchitecture notes.
 
 * Reset is asserted in the first cycle only.
 * A new request issues only when the free retry entries exceed the new
@@ -1271,62 +1307,114 @@ Properties
 
 A bounded proof of depth N checks cycles 0 to N-1, where cycle 0 is the reset
 cycle. The first lookup issues in cycle 1 and reaches S5 in cycle 5. A proof by
-k-induction holds in every reachable state.
+k-induction holds in every reachable state, so it covers every number of
+tracker lifetimes.
 
-============ ====================================================== ====================
-Task         Property                                               Result
-============ ====================================================== ====================
-``locks``    Apart from recoveries, at most one active block lock   13 cycles
-             on any block, and at most one region victim lock per
-             owner. No request tracker younger than an active
-             recovery locks one of the recovery's blocks. Block,
-             owner and recovery are chosen freely for the trace,
-             and only recoveries that lock the chosen block are
-             started.
-``hold``     The hold of a chosen recovery is set while an older    10 cycles
-             tracker whose lock shares a block with it is active,
-             and is set otherwise only in the cycle after its
-             allocation or after such a tracker was last active.
-``count``    For any tracker, a count decrements only when it is    12 cycles, snooped
-             not zero and exactly once per accepted InvAck or       cores 0 to 7
-             FwdAck. Once zero it stays zero, and the tracker
-             retires only at zero. Pending bits clear as the
-             screening table says. The follow-up is sent once,
-             after zero, on its own channel with the tracker's
-             fields and generation, only when owed (ReadSend,
-             GrantM, or a forward whose FwdAck had ``data_sent``
-             0). A retired tracker had its CompAck when expected.
-``ack``      For any tracker, an acknowledgement or data message    full proof,
-             is accepted exactly when it is valid, ready, the       k-induction of
-             tracker is active with the same generation, and the    depth 2
-             screening table awaits it, snoop reports included.
-             The property collects that tracker's reports itself.
-             An accepted InvAck, FwdAck or CompAck offered again
-             during the same use of any tracker is rejected.
-``retry``    A new park always finds an entry, free plus used       17 cycles
-             entries equal 32, and the free count equals the
-             parked requests not yet decided. A watched request
-             stays in exactly one entry until it is decided, is
-             issued only while parked, and never appears again
-             after its decision. A second request parked after it
-             is never issued while the first is ready.
-``progress`` No entry waits for two consecutive cycles while its    20 cycles
-             condition holds (its tracker and generation not
-             active, no active tracker in its set, or at least two
-             free trackers).
-============ ====================================================== ====================
+============= ====================================================== ====================
+Task          Property                                               Scope
+============= ====================================================== ====================
+``locks``     Apart from recoveries, at most one active block lock   13 cycles
+              on any block, and at most one region victim lock per
+              owner. No request tracker younger than an active
+              recovery locks one of the recovery's blocks. Block,
+              owner and recovery are chosen freely for the trace,
+              and only recoveries that lock the chosen block are
+              started.
+``hold``      The hold of a chosen recovery is set while an older    10 cycles
+              tracker whose lock shares a block with it is active,
+              and is set otherwise only in the cycle after its
+              allocation or after such a tracker was last active.
+``count``     For any tracker, a count decrements only when it is    12 cycles, snooped
+              not zero and exactly once per accepted InvAck or       cores 0 to 7
+              FwdAck. Once zero it stays zero, and the tracker
+              retires only at zero. Pending bits clear as the
+              screening table says. The follow-up is sent once,
+              after zero, on its own channel with the tracker's
+              fields and generation, only when owed (ReadSend,
+              GrantM, or a forward whose FwdAck had ``data_sent``
+              0). A retired tracker had its CompAck when expected.
+``ack``       For any tracker, an acknowledgement or data message    full proof,
+              is accepted exactly when it is valid, ready, not       k-induction of
+              marked early, the tracker is active with the same      depth 2
+              generation, and the screening table awaits it, snoop
+              reports included. A block victim awaits a zero mask
+              until a BackInv is reported for it and its own bit
+              after. The property collects that tracker's reports
+              itself. An accepted InvAck, FwdAck or CompAck offered
+              again during the same use of any tracker is rejected.
+``retry``     A new park always finds an entry, free plus used       17 cycles
+              entries equal 32, and the free count equals the
+              parked requests not yet decided. A watched request
+              stays in exactly one entry until it is decided, is
+              issued only while parked, and never appears again
+              after its decision. A second request parked after it
+              is never issued while the first is ready.
+``progress``  No entry waits for two consecutive cycles while its    20 cycles
+              condition holds (its tracker and generation not
+              active, no active tracker in its set, or at least two
+              free trackers).
+``locks_ind`` The ``locks`` properties at the proof size, with the   full proof,
+              lemmas below.                                          k-induction of
+                                                                     depth 2
+``count_ind`` The ``count`` properties at the proof size, over all   full proof,
+              8 cores, with the lemmas below.                        k-induction of
+                                                                     depth 2
+``life``      A cover at the proof size: a chosen tracker is         cover, 24 cycles
+              allocated a third time after two whole uses, each
+              allocated with a count, snooped, counted to zero by
+              an accepted InvAck or FwdAck, and retired. The count
+              properties are asserted along the trace.
+============= ====================================================== ====================
 
-The count proof keeps the snooped cores of every allocation among cores 0 to
-7. Every core's pending bit and acknowledgement take the same path, and with
-128 possible targets the tenth cycle alone took the solver 7 minutes.
-The acknowledgement proof covers all 128 cores.
+The full-size count proof keeps the snooped cores of every allocation among
+cores 0 to 7. Every core's pending bit and acknowledgement take the same path,
+and with 128 possible targets the tenth cycle alone took the solver 7 minutes.
+At the proof size there are 8 cores, so no limit applies. The acknowledgement
+proof covers all 128 cores.
+
+The induction proofs rest on lemmas, which are asserted in the same tasks and
+proved with them. They are written on the unit's own state and on the lookups
+that the harness holds in S2 to S5.
+
+================================================= ==========================
+Lemma                                             Concurrent assertion
+================================================= ==========================
+``free_count`` equals the inactive trackers       ``a_free_count``
+Every active tracker's region is at most 16       ``a_rlog_legal``
+blocks
+The search key of S2 is the address of the        none, harness only
+lookup in S2
+No active lock covers the block of a lookup in    none, harness only
+S3 to S5 that is not marked as a conflict (in S3,
+neither the search result)
+The count equals the pending cores, or pending    ``a_count_pending``
+blocks of a region victim
+``compack_due`` is set exactly while an expected  ``a_compack_flag``
+CompAck has not been accepted
+The pool's ``data_sent`` equals that of the last  ``a_data_sent_flag``
+accepted FwdAck
+No follow-up is pending, waiting in a register    ``a_follow_not_before_zero``
+or sent while the count is not zero
+A pending or registered follow-up is owed, not    ``a_follow_in_flight``
+sent yet, and in one place only
+At zero with nothing pending or registered, the   ``a_follow_settled``
+follow-up was sent exactly when owed
+A registered ReadSend or GrantM carries its       ``a_llc_fields``,
+tracker's fields and generation                   ``a_rsp_fields``,
+                                                  ``a_llc_live``,
+                                                  ``a_rsp_live``
+================================================= ==========================
+
+The two harness lemmas describe the lookup pipeline, which the harness stands
+in for, so the tracker checker has nothing to bind them to.
 
 The lock exclusion, the count and follow-up properties, the acknowledgement
 table, retry entry conservation, the age order and the wake bound are also
 concurrent assertions in ``bzd_tracker_chk`` and ``bzd_retry_queue_chk``, and
 run in every simulation of the unit and the top level. The checker computes the
 screening table from its own copy of the snoop reports. The duplicate check
-and the watched-request properties of the retry proof have no concurrent form.
+and the watched-request properties of the retry proof have no concurrent form,
+because each follows one message or request that the proof chooses freely.
 
 Planted faults
 ^^^^^^^^^^^^^^
@@ -1335,59 +1423,198 @@ Each proof is shown able to fail. ``make formal`` applies one line below to a
 copy of the unit and runs the proof on it, and the run passes only when the
 proof fails. The lock, count, retry and wake-up faults use the bounded task of
 their proof. The acknowledgement faults use ``ack_bmc``, a bounded task of 8
-cycles.
+cycles. A failed induction step leaves a task undecided rather than failed, so
+the lock and count faults are also run at the proof size on the bounded tasks
+of the same properties and lemmas (``fault-locks-proof`` and
+``fault-count-proof``).
 
-============ ======================= =========================================== =====================
-Fault        File                    Faulty line                                 Caught in cycle
-============ ======================= =========================================== =====================
-``locks``    bzd_tracker_search.sv   ``block_match`` requires ``region_lock``    10, two block locks
-``count``    bzd_tracker_screen.sv   an accepted FwdData also decrements         7, count steps down
-``ack``      bzd_tracker_screen.sv   ``entry_live`` ignores the generation       6, late ack accepted
-``ack_sent`` bzd_tracker_screen.sv   a request tracker ignores ``sent_cores``    not recorded, caught
-``hold``     bzd_tracker_hold.sv     the overlap ignores the older lock's size   not recorded, caught
-``retry``    bzd_retry_queue.sv      a new entry's older set is ``~used``        7, entry in flight
-``progress`` bzd_retry_queue.sv      a set wake also needs the tracker id        8, entry still waits
-============ ======================= =========================================== =====================
+The step is the cycle of the first failed assertion, counted from the reset
+cycle as step 0.
+
+===================== ===================== ========================================= ==================================
+Run                   File                  Faulty line                               Caught
+===================== ===================== ========================================= ==================================
+``fault-locks``       bzd_tracker_search.sv ``block_match`` requires ``region_lock``  step 7, lock on the block of an
+                                                                                      unmarked lookup (lemma)
+``fault-count``       bzd_tracker_screen.sv an accepted FwdData also decrements       step 8, count steps down
+``fault-ack``         bzd_tracker_screen.sv ``entry_live`` ignores the generation     step 6, late ack accepted
+``fault-ack_sent``    bzd_tracker_screen.sv a request tracker ignores ``sent_cores``  step 6, ack accepted before
+                                                                                      its snoop
+``fault-hold``        bzd_tracker_hold.sv   the overlap ignores the older lock's size step 8, hold clear while blocked
+``fault-retry``       bzd_retry_queue.sv    a new entry's older set is ``~used``      step 7, issued entry not in flight
+``fault-progress``    bzd_retry_queue.sv    a set wake also needs the tracker id      step 8, entry still waits
+``fault-locks-proof`` bzd_tracker_search.sv as ``fault-locks``, at the proof size     step 7, as ``fault-locks``
+``fault-count-proof`` bzd_tracker_screen.sv as ``fault-count``, at the proof size     step 8, count steps down
+===================== ===================== ========================================= ==================================
 
 Results
 ^^^^^^^
 
-``make formal-ci`` gave the results below on 8 cores, five runs at a time,
-while top-level tests shared the machine. The whole target took 554 seconds.
+``make formal`` gave the results below with three runs at a time
+(``FORMAL_JOBS=3``) on a machine whose load average stayed near 30 on 8
+cores, so most times are several times those of an idle machine (the ``hold``
+proof took 97 seconds on a lighter load and 412 here). That run read the unit
+before the error log record of the screen gained its way and region fields, a
+change that no property reads. The runs at the proof size were then repeated
+on the unit with that change, at a load average near 10, and the table gives
+those times (the first run took 387 seconds for ``locks_ind``, 95 for
+``count_ind`` and 22 for ``life``). The whole target took 3,086 seconds and
+failed only on the full-size ``locks`` run. ``make formal-ci`` was not run as
+a whole.
 
-============== ======== ========================== =========
-Run            Result   Scope                      Seconds
-============== ======== ========================== =========
-locks          pass     bounded, 13 cycles         417
-hold           pass     bounded, 10 cycles         97
-count          pass     bounded, 12 cycles         249
-ack            pass     full, k-induction 2        115
-retry          pass     bounded, 17 cycles         406
-progress       pass     bounded, 20 cycles         457
-fault-locks    caught   bounded, 13 cycles         94
-fault-hold     caught   bounded, 10 cycles         81
-fault-count    caught   bounded, 12 cycles         67
-fault-ack      caught   bounded, 8 cycles          60
-fault-ack_sent caught   bounded, 8 cycles          55
-fault-retry    caught   bounded, 17 cycles         52
-fault-progress caught   bounded, 20 cycles         78
-============== ======== ========================== =========
+===================== ======== ========================== =========
+Run                   Result   Scope                      Seconds
+===================== ======== ========================== =========
+locks_ind             pass     full, k-induction 2        48
+count_ind             pass     full, k-induction 2        13
+life                  reached  cover, step 14             18
+locks                 none     bounded, 12 of 13 cycles   1,800
+hold                  pass     bounded, 10 cycles         412
+count                 pass     bounded, 12 cycles         1,143
+ack                   pass     full, k-induction 2        505
+retry                 pass     bounded, 17 cycles         992
+progress              pass     bounded, 20 cycles         745
+fault-locks           caught   bounded, 13 cycles         550
+fault-hold            caught   bounded, 10 cycles         410
+fault-count           caught   bounded, 12 cycles         498
+fault-ack             caught   bounded, 8 cycles          204
+fault-ack_sent        caught   bounded, 8 cycles          237
+fault-retry           caught   bounded, 17 cycles         206
+fault-progress        caught   bounded, 20 cycles         359
+fault-locks-proof     caught   bounded, 13 cycles         14
+fault-count-proof     caught   bounded, 12 cycles         13
+===================== ======== ========================== =========
 
-The lock proof reached 16 cycles before recovery joined the harness. With
+The ``life`` cover shows that the harness lets one tracker go through two
+whole uses and start a third within steps 0 to 14, so the assumptions of the
+induction proofs do not rule out whole tracker lifetimes.
+
+The full-size ``locks`` run checked cycles 0 to 11 and gave no answer for
+cycle 12 within its 1,800 seconds, so the run failed and ``make formal``
+exited with a failure. It reached 13 cycles in 417 seconds on a lighter
+load. Before recovery joined the harness it reached 16 cycles. With
 recoveries that may start over any lock, depth 16 gave no answer within 1,800
-seconds on a loaded machine, so the task is bounded at 13 cycles.
+seconds on a loaded machine, so the task is bounded at 13 cycles. The lock
+properties themselves are proved for every reachable state at the proof size.
 
 Limits
 ^^^^^^
 
-Only the acknowledgement screen has a full proof. For the other groups,
-k-induction at full size was tried with lemmas on the search key, the lookups
-in flight, the free count, the pending bitmaps and the age matrix, with
-bitwuzla, boolector and ABC's PDR. None finished within 10 minutes, and
-bounded runs of btormc and of ABC reached fewer cycles than bitwuzla in the
-same time. Deeper or full proofs need reduced sizes, which the package does
-not offer for proofs.
+At the full size only the acknowledgement screen has a full proof. For the
+other groups, k-induction at full size was tried with lemmas on the search
+key, the lookups in flight, the free count, the pending bitmaps and the age
+matrix, with bitwuzla, boolector and ABC's PDR. None finished within 10
+minutes, and bounded runs of btormc and of ABC reached fewer cycles than
+bitwuzla in the same time. The lemmas that close the induction at the proof
+size have not been tried at the full size. The induction proofs of lock
+exclusion and the count hold at the proof size only. The unit's logic is the
+same at every size (only vector widths change), but the proofs do not cover
+the full size.
+
+The hold, retry and progress properties have no induction proof at either
+size.
 
 A generation repeats after 256 allocations of one tracker, so an
 acknowledgement delayed that long can be accepted by a later use. The
 duplicate check therefore covers only the use that accepted the original.
+
+Gate-level simulation
+---------------------
+
+``make gls`` runs two tests on the netlist that ``make synth`` wrote
+(``build/synth/bzd_top.v``, or the file that ``GLS_NETLIST`` names). Both use
+the ASAP7 cell models of the flow, read where the flow keeps them, and the
+macro models of ``rtl/sim``. A missing netlist fails the target. It is not part
+of CI, because the harness test alone builds for about five minutes.
+
+======================= ============================= ============================================
+Test                    Simulation                    What must happen
+======================= ============================= ============================================
+``gls_reset``           simulator, four states, every ``rst_n`` is low for two cycles, and in the
+                        register and macro word at X, second the outputs that the specification
+                        cell timing off, one run      holds low in reset are 0. For 800 cycles
+                                                      from the end of reset every control output
+                                                      is 0 or 1. ID reads 0x425A4401 in the first
+                                                      cycle after reset, and STATUS is read every
+                                                      16 cycles, each with ``pready`` 1,
+                                                      ``pslverr`` 0 and known data.
+                                                      ``req_in_ready`` stays low for the 256
+                                                      cycles of the reset walk and rises before
+                                                      the end. A GetS to the empty directory
+                                                      gets a ReadSend E for its requester with
+                                                      generation 1 within 8 cycles, with every
+                                                      field known.
+``gls_top_directed``    simulator, two states from    the six cases of ``top_directed`` pass with
+                        random values, seed 1, as in  the netlist on the harness ports, and every
+                        ``make test``                 output of the netlist equals that of the
+                                                      design in every cycle after reset
+======================= ============================= ============================================
+
+The control outputs are ``req_in_ready``, ``rsp_in_ready``, ``llc_rsp_ready``,
+the valid, head and tail outputs of snoop out and response out,
+``llc_req_valid``, ``pready``, ``pslverr`` and ``irq``. The slice has no
+credit-return output, since the credits of snoop out and response out flow
+into it. Flits and LLC commands must also be known while their valid is high.
+The macro models leave their contents at X in this test because it defines
+``BZD_MACRO_START_X``, so a read of a word that the reset walk has not yet
+written would show.
+
+The harness feeds the reference model from the lookup trace that
+``bzd_trace_mon`` takes inside ``bzd_lookup``, and the netlist does not keep
+that signal. In ``gls_top_directed`` the design therefore runs beside the
+netlist (``dv/gls/bzd_gls_pair.sv``) on the same inputs and supplies the trace,
+while the netlist drives every port that the harness sees. The pair compares
+the control outputs of the two in every cycle after reset, the flits and LLC
+commands while they are valid and ``prdata`` in every access phase, and stops
+the run with ``$error`` at the first difference. The netlist's modules are
+renamed ``bzd_gls_*`` in a copy under ``build/gls`` so that both elaborate
+together.
+
+Results
+^^^^^^^
+
+``make gls`` gave the results below on the full-size balanced netlist of
+``make synth`` (454,199 cells) with ``BUILD_JOBS=1``, built into a folder of
+its own on 8 shared cores while the speed build of synthesis ran beside it.
+
+==================== ======== ========================================= ===========
+Test                 Result   Figures                                   Time
+==================== ======== ========================================= ===========
+``gls_reset``        pass     ``req_in_ready`` high from cycle 256      12 s, build
+                              after reset, ReadSend 6 cycles after the  and run
+                              GetS, 24 APB reads, 800 cycles checked
+``gls_top_directed`` pass     six cases, seed 1, no difference from     401 s build,
+                              the design                                330 s run
+==================== ======== ========================================= ===========
+
+The whole target took 12 minutes 26 seconds. It also passed, in 12 minutes
+24 seconds, on the netlist of the RTL before the build sizes were added
+(453,968 cells). On the netlist of the
+RTL before the ECC log fields and the answers judged at arrival (454,364
+cells) both tests also passed, with a harness build of
+1,192 seconds and a run of 109 seconds under a load average near 40, after
+one attempt had been stopped by the kernel for lack of memory while other
+builds shared the machine.
+
+Outside the target, the build of the pair for that earlier netlist also ran
+two other groups with seed 1. ``top_registers`` passed in 438 seconds and
+``top_reset``, with resets in mid-traffic and inside messages, passed in 596
+seconds, both with no difference from the design.
+
+Two planted faults show that the checks can fail. With the reset left out of
+a copy of ``tb_bzd_gls_reset``, the four-state run of the RTL reports unknown
+outputs from the first cycle after the start (8,282 errors). In a copy of the
+renamed netlist in which the NOR2 that drives ``irq`` became an OR2, the pair
+stopped at the first cycle after reset with ``irq is 0x1, design 0x0``, and
+the harness reported an output active in reset.
+
+Limits
+^^^^^^
+
+The netlist is simulated with zero delays, since the cell models' specify
+blocks are off and no SDF is read, so these tests check function and the
+known state after reset, not timing. ``gls_top_directed`` runs one seed of one
+group under the simulator only, in two states, and it depends on the design
+for the lookup trace, so a netlist fault that changed only that trace would
+show as a difference at the ports or not at all. ``gls_reset`` sends a single
+request. The reduced-size netlists of layout have not been simulated.
