@@ -66,6 +66,13 @@ body as it was read. Its key (valid, format and tag) is good, so the address
 can be rebuilt, and its body is ignored. The unit then builds a recovery
 tracker for the first allocation slot instead of an eviction.
 
+For a region entry the lookup also passes ``bl_tracked``, the blocks of the
+region that other entries of the set track, placed in the 16-block group.
+The lookup builds it at S5 from the set as the recovering lookup saw it: every
+other valid way of the region without an uncorrectable word adds its block
+(a block entry) or its presence bits (a region entry). The recovery mask is
+the region's blocks without these.
+
 ================= ==============================================================
 Recovery field    Value
 ================= ==============================================================
@@ -78,7 +85,8 @@ way_mask          0, since the way is invalidated in the same decision
 requester, txn    0
 follow            none, and no CompAck is expected
 pending_cores     all 128 cores
-pending_blocks    0
+pending_blocks    the recovery mask: the block's bit, or the region's blocks
+                  without ``bl_tracked``
 count             128
 ================= ==============================================================
 
@@ -105,8 +113,8 @@ interval. A stall at the port delays a victim's next BackInv but never brings
 two closer than N cycles. Reset clears every entry.
 
 A recovery is captured in the same way when ``bl_commit`` and ``bl_recover`` are
-both high. Its entry keeps the tracker's address and generation, the mask (the
-block's bit, or every block of the region) and the next core, which starts at
+both high. Its entry keeps the tracker's address and generation, the recovery
+mask and the next core, which starts at
 0. The entry is eligible in every cycle in which the tracker unit's hold for
 that tracker (``rcv.hold``) is clear and its delay has run out. The delay
 counts two ends of a free-running epoch of 512 cycles from the commit, so it
@@ -182,7 +190,8 @@ fold               only into an unlocked, untouched target other than the
 eviction tracker   kind, lock grain, pending targets and count match the
                    victim, and a region victim sends no snoop at S5
 recovery tracker   every field as in the recovery table above, no snoop at S5,
-                   and an aligned address for a region entry
+                   an aligned address for a region entry, a mask that is not
+                   empty, and no tracked blocks for a block entry
 pacer              every region victim BackInv has one mask bit inside the
                    captured blocks, no block is sent twice, the owner,
                    generation and address are the captured ones, the interval

@@ -519,8 +519,10 @@ The delay lets every PutAck decided before the recovery reach its core first
 its writeback buffer does so only for a Put that the slice has not decided,
 and that copy is the newest. It then sends one BackInv to each of the 128 cores,
 in any order. Each carries the block address (for a region entry, the first
-block of the region), the tracker and generation, and a mask with the block's
-bit or every block of the region. Each core writes back every dirty block of
+block of the region), the tracker and generation, and the recovery mask. For a
+block entry the mask holds the block's bit. For a region entry it holds every
+block of the region except those that another entry of the set tracks (see
+below). Each core writes back every dirty block of
 the mask with WbData and then answers with one InvAck that echoes the address
 and the mask. The slice accepts a WbData of a recovery from a core that has
 not yet answered, after that core's BackInv has left, for any block of the
@@ -528,12 +530,18 @@ mask, and writes it to the LLC. The lock is released after the 128th InvAck.
 Recovery BackInvs count in CNT_DIRINV.
 
 Other entries that track blocks of the recovered region (block entries and
-the region entries of other owners) are left as they are. After the recovery
-they can name cores that no longer hold the block. Tracking stays a superset
-of the caches, and no region bit is set for a block that a core other than
-its owner holds. The snoops that such an entry causes later are answered as
-for a block that the core has dropped (an InvAck, or a FwdAck without data, in
-which case the block is read from the LLC).
+the region entries of other owners) are left as they are, and their blocks
+are left out of the mask. A block is tracked by one entry at a time, so the
+lost entry tracked none of them, and its owner holds such a block only as the
+other entry records it. A BackInv for such a block would take a copy that the
+other entry still names, and a later Upgrade from that core would be granted
+without data. The blocks left out are those of every other valid way of the
+set, as the recovering lookup sees it after the decisions ahead of it, whose
+key and body both read correctly: the block of a block entry of the region,
+and the present blocks of a region entry of the region. A way with a lost key
+or another lost body leaves nothing out, because what it tracks is unknown. A
+flush step that recovers builds its mask in the same way. The lock still
+covers every block of the region.
 
 An uncorrectable body in an invalid entry loses nothing and counts as
 corrected.

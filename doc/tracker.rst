@@ -33,7 +33,7 @@ requester           7       Requester, or the owner of a region victim
 txn, grant          8, 2    Requester's transaction id and the grant of the follow-up
 follow              2       Follow-up: none, ReadSend, GrantM or forward
 pending_cores       128     Cores that still owe an acknowledgement
-pending_blocks      16      Region victim blocks still owed, by block index in the group
+pending_blocks      16      Region victim blocks still owed, or a recovery's mask, by block index in the group
 sent_blocks         16      Blocks whose BackInv has left on snoop out, kept by the screen
 sent_cores          128     Cores to which a snoop has left on snoop out, kept by the screen
 count               8       Acknowledgements still owed
@@ -133,8 +133,8 @@ Message     Tracker               Accepted when
 InvAck      request, no forward   pending and sent core, address equal, mask zero
 InvAck      block victim          pending and sent core, address equal, mask zero or the block's
                                   own bit
-InvAck      recovery              pending and sent core, address equal, mask equal to the region's
-                                  blocks (region lock) or the block's own bit
+InvAck      recovery              pending and sent core, address equal, mask equal to the
+                                  recovery mask kept in ``pending_blocks``
 InvAck      region victim         source is the owner, address equal to the region's first block,
                                   one-hot mask whose block is still pending and sent
 FwdAck      request with forward  pending and sent core, address equal

@@ -202,7 +202,8 @@ module bzd_evict
   assign presence = bzd_presence(victim.body) & region_size_mask;
   assign region_blocks = presence << first_block[3:0];
   assign block_bit = GROUP_BLOCKS'(1) << block_addr[3:0];
-  assign recover_mask = victim_region ? bzd_region_mask(first_block, ctl.rlog) : block_bit;
+  assign recover_mask = victim_region ? bzd_region_mask(first_block, ctl.rlog) & ~vic.bl_tracked :
+      block_bit;
 
   // Tracker of the eviction
   always_comb begin
@@ -215,6 +216,7 @@ module bzd_evict
       vic.bl_alloc.addr = victim_region ? first_block : block_addr;
       vic.bl_alloc.region_lock = victim_region;
       vic.bl_alloc.pending_cores = '1;
+      vic.bl_alloc.pending_blocks = recover_mask;
       vic.bl_alloc.count = PENDING_W'(NUM_CORES);
     end else if (victim_region) begin
       vic.bl_alloc.kind = TRK_EVICT_REGION;

@@ -38,6 +38,7 @@ module bzd_evict_chk
     input logic [GEN_W-1:0] bl_gen,
     input logic bl_commit,
     input logic bl_recover,
+    input logic [GROUP_BLOCKS-1:0] bl_tracked,
     input logic [BADDR_W-1:0] bl_addr,
     input bzd_trk_alloc_t bl_alloc,
     input logic bl_snp_valid,
@@ -193,14 +194,16 @@ module bzd_evict_chk
       (bl_snp.gen == bl_gen) && bl_snp.dir_inv;
 
   // A recovery locks the block, or the region from its first block under the applied size,
-  // and awaits one InvAck from every core
-  assign recover_mask = (bl_victim.key.fmt == FMT_REGION) ? bzd_region_mask(bl_addr, rlog) :
-      (GROUP_BLOCKS'(1) << bl_addr[3:0]);
+  // and awaits one InvAck from every core. A region's BackInvs leave out the blocks that other
+  // entries of the set track, which the tracker keeps as its pending blocks.
+  assign recover_mask = (bl_victim.key.fmt == FMT_REGION) ?
+      (bzd_region_mask(bl_addr, rlog) & ~bl_tracked) : (GROUP_BLOCKS'(1) << bl_addr[3:0]);
   assign recover_alloc_ok = bl_victim.key.valid && (bl_alloc.kind == TRK_RECOVER) &&
       (bl_alloc.addr == bl_addr) && (bl_alloc.region_lock == (bl_victim.key.fmt == FMT_REGION)) &&
       (bl_alloc.rlog == rlog) && (bl_alloc.set == bl_set) && (bl_alloc.way_mask == '0) &&
       (bl_alloc.requester == '0) && (bl_alloc.follow == FOLLOW_NONE) && !bl_alloc.expect_compack &&
-      (bl_alloc.pending_cores == '1) && (bl_alloc.pending_blocks == '0) &&
+      (bl_alloc.pending_cores == '1) && (bl_alloc.pending_blocks == recover_mask) &&
+      (recover_mask != '0) && ((bl_victim.key.fmt == FMT_REGION) || (bl_tracked == '0)) &&
       (int'(bl_alloc.count) == NUM_CORES) && !bl_snp_valid &&
       ((bl_victim.key.fmt == FMT_BLOCK) || ((bl_addr[3:0] & 4'((5'd1 << rlog) - 5'd1)) == '0));
 
@@ -344,6 +347,7 @@ bind bzd_evict bzd_evict_chk u_bzd_evict_chk (
     .bl_gen(vic.bl_gen),
     .bl_commit(vic.bl_commit),
     .bl_recover(vic.bl_recover),
+    .bl_tracked(vic.bl_tracked),
     .bl_addr(vic.bl_addr),
     .bl_alloc(vic.bl_alloc),
     .bl_snp_valid(vic.bl_snp_valid),

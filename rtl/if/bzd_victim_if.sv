@@ -29,6 +29,7 @@ interface bzd_victim_if;
   logic [GEN_W-1:0] bl_gen;
   logic bl_commit;
   logic bl_recover;
+  logic [GROUP_BLOCKS-1:0] bl_tracked;
   bzd_trk_alloc_t bl_alloc;
   logic bl_snp_valid;
   bzd_msg_t bl_snp;
@@ -64,6 +65,7 @@ interface bzd_victim_if;
       input bl_gen,
       input bl_commit,
       input bl_recover,
+      input bl_tracked,
       output bl_alloc,
       output bl_snp_valid,
       output bl_snp,
@@ -98,6 +100,7 @@ interface bzd_victim_if;
       output bl_gen,
       output bl_commit,
       output bl_recover,
+      output bl_tracked,
       input bl_alloc,
       input bl_snp_valid,
       input bl_snp,

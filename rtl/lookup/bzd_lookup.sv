@@ -315,6 +315,7 @@ module bzd_lookup
       .victim_entry(vic.bl_victim),
       .victim_commit(vic.bl_commit),
       .victim_recover(vic.bl_recover),
+      .victim_tracked(vic.bl_tracked),
       .alloc_valid(alloc_valid),
       .alloc_data(alloc_data),
       .park_valid(srch.park_valid),

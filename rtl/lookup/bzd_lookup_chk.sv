@@ -51,6 +51,11 @@ module bzd_lookup_chk
     input logic wr_valid,
     input logic [SET_W-1:0] wr_set,
     input logic [RLOG_W-1:0] rlog,
+    input logic hash,
+    input logic [HOME_W-1:0] home_id,
+    input bzd_entry_t [NUM_WAYS-1:0] s5_view,
+    input logic [NUM_WAYS-1:0] s5_lost,
+    input logic [NUM_WAYS-1:0] s5_victim_way,
     input logic plru_wr_valid,
     input bzd_events_t events,
     input logic log_valid,
@@ -268,9 +273,37 @@ module bzd_lookup_chk
   a_recover_block_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
       trace.recover && !trace.victim_region |-> trace.victim_mask == GROUP_BLOCKS'(1) << trace.victim_addr[3:0]);
+
+  // Rebuild a region recovery's mask block by block from the addresses of the other entries
+  logic [GROUP_BLOCKS-1:0] recover_expect;
+
+  always_comb begin
+    recover_expect = bzd_region_mask(trace.victim_addr, rlog);
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      bzd_entry_t other;
+      logic [BADDR_W-1:0] other_addr;
+      logic [BADDR_W-1:0] block_addr;
+      logic [GROUP_BLOCKS-1:0] other_presence;
+      other = s5_view[way];
+      other_presence = bzd_presence(other.body);
+      block_addr = trace.victim_addr;
+      other_addr = bzd_lookup_pkg::lkp_entry_addr(other.key.fmt, other.key.tag, trace.set, home_id, rlog, hash);
+      if (!s5_victim_way[way] && !s5_lost[way] && other.key.valid) begin
+        for (int b = 0; b < GROUP_BLOCKS; b++) begin
+          block_addr = {trace.victim_addr[BADDR_W-1:4], 4'(b)};
+          if (other.key.fmt == FMT_BLOCK && other_addr == block_addr) recover_expect[b] = 1'b0;
+          if (other.key.fmt == FMT_REGION && other_addr == trace.victim_addr &&
+              b >= int'(trace.victim_addr[3:0]) &&
+              other_presence[b-int'(trace.victim_addr[3:0])])
+            recover_expect[b] = 1'b0;
+        end
+      end
+    end
+  end
+
   a_recover_region_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trace.recover && trace.victim_region |-> trace.victim_mask == bzd_region_mask(trace.victim_addr, rlog));
+      trace.recover && trace.victim_region |-> trace.victim_mask == recover_expect);
 
   // Egress pushes never exceed the free counts sampled at issue
   int snp_pushes;
@@ -377,5 +410,10 @@ bind bzd_lookup bzd_lookup_chk u_bzd_lookup_chk (
     .victim_addr(vic.bl_addr),
     .victim_commit(vic.bl_commit),
     .victim_recover(vic.bl_recover),
-    .rlog(ctl.rlog)
+    .rlog(ctl.rlog),
+    .hash(ctl.hash),
+    .home_id(home_id),
+    .s5_view(s5.view),
+    .s5_lost(s5.lost),
+    .s5_victim_way(s5.victim_way)
 );

@@ -26,6 +26,7 @@ module bzd_lookup_commit
     output bzd_entry_t victim_entry,
     output logic victim_commit,
     output logic victim_recover,
+    output logic [GROUP_BLOCKS-1:0] victim_tracked,
     output logic [ALLOC_SLOTS-1:0] alloc_valid,
     output bzd_trk_alloc_t [ALLOC_SLOTS-1:0] alloc_data,
     output logic park_valid,
@@ -66,6 +67,9 @@ module bzd_lookup_commit
   logic victim_owned;
   logic [BADDR_W-1:0] victim_addr;
   logic [GROUP_BLOCKS-1:0] recover_mask;
+  logic [TAG_W-1:0] upper_mask;
+  logic [3:0] offset_mask;
+  logic [GROUP_BLOCKS-1:0] tracked_presence;
 
   // Ways this decision writes
   assign sel_new  = s5.decided ? s5.new_way : '0;
@@ -111,7 +115,28 @@ module bzd_lookup_commit
   assign victim_addr = lkp_entry_addr(
       victim_entry.key.fmt, victim_entry.key.tag, s5.key.set, home_id, rlog, hash
   );
-  assign recover_mask = victim_region ? bzd_region_mask(victim_addr, rlog)
+
+  // A recovered region leaves out the blocks that another entry of the set tracks. Tracking is
+  // exclusive, so the lost owner cannot hold them, and a BackInv would strip a recorded sharer.
+  // Ways with a lost key or body of their own are not trusted and leave nothing out.
+  assign upper_mask = lkp_upper_mask(rlog);
+  assign offset_mask = 4'((5'd1 << rlog) - 5'd1);
+
+  always_comb begin
+    tracked_presence = '0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (!s5.victim_way[way] && !s5.lost[way] && s5.view[way].key.valid &&
+          ((s5.view[way].key.tag ^ victim_entry.key.tag) & upper_mask) == '0) begin
+        if (s5.view[way].key.fmt == FMT_REGION)
+          tracked_presence = tracked_presence | bzd_presence(s5.view[way].body);
+        else
+          tracked_presence = tracked_presence | lkp_block_bit(s5.view[way].key.tag[3:0] & offset_mask);
+      end
+    end
+  end
+
+  assign victim_tracked = (s5.recover && victim_region) ? (tracked_presence << victim_addr[3:0]) : '0;
+  assign recover_mask = victim_region ? bzd_region_mask(victim_addr, rlog) & ~victim_tracked
                                       : lkp_block_bit(victim_addr[3:0]);
 
   // Region victims and recoveries go to the pacer

@@ -391,6 +391,7 @@ module bzd_lookup_decide
     s5_next.clear_way = (recovers ? body_first : '0) | (clears_key ? key_first : '0);
     if (recovers) s5_next.victim_way = body_first;
     s5_next.corr = clears_key ? '0 : corr;
+    s5_next.lost = ue;
     s5_next.lock_ways = new_way | ext_way | (keeps_block ? hit_way : '0);
     s5_next.view = view;
     s5_next.plru = plru;

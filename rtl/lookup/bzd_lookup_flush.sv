@@ -96,6 +96,7 @@ module bzd_lookup_flush
     flush_s5.uncontained = clears_key;
     flush_s5.clear_way = (recovers ? body_first : '0) | (clears_key ? key_first : '0);
     flush_s5.corr = clears_key ? '0 : corr;
+    flush_s5.lost = ue;
     flush_s5.view = view;
     flush_s5.plru = plru;
   end

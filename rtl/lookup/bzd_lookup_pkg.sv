@@ -98,6 +98,7 @@ package bzd_lookup_pkg;
     logic uncontained;
     logic [NUM_WAYS-1:0] clear_way;
     logic [NUM_WAYS-1:0] corr;
+    logic [NUM_WAYS-1:0] lost;
     logic [NUM_WAYS-1:0] lock_ways;
     bzd_entry_t [NUM_WAYS-1:0] view;
     logic [PLRU_W-1:0] plru;

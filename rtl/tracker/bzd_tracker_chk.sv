@@ -401,8 +401,9 @@ module bzd_tracker_chk
           TRK_EVICT_BLOCK:
           result = snooped_core && same_block && ((a.mask == '0) || (a.mask == own_block));
           TRK_RECOVER:
-          result = snooped_core && same_block &&
-              (a.mask == (entry.region_lock ? lock_blocks : own_block));
+          result = snooped_core && same_block && (entry.region_lock ?
+              (a.mask == entry.pending_blocks && a.mask != '0 && (a.mask & ~lock_blocks) == '0) :
+              (a.mask == own_block));
           TRK_EVICT_REGION: result = from_owner && same_block && one_open_block;
           default: result = 1'b0;
         endcase

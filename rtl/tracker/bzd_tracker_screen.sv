@@ -66,7 +66,7 @@ module bzd_tracker_screen
   logic                             addr_region;
   logic                             addr_group;
   logic          [GROUP_BLOCKS-1:0] own_bit;
-  logic          [GROUP_BLOCKS-1:0] region_mask;
+  logic          [GROUP_BLOCKS-1:0] entry_recover_mask;
   logic                             mask_as_sent;
   logic                             mask_one_open;
   logic                             wb_block_open;
@@ -145,12 +145,12 @@ module bzd_tracker_screen
 
   // Rebuild the mask that the snoop carried
   assign own_bit = GROUP_BLOCKS'(1) << entry_addr[BLOCK_INDEX_W-1:0];
-  assign region_mask = bzd_region_mask(entry_addr, entry_rlog);
+  assign entry_recover_mask = trk[ack.tracker].pending_blocks;
 
   always_comb begin
     case (entry_kind)
       TRK_EVICT_BLOCK: mask_as_sent = (ack.mask == '0) || (ack.mask == own_bit);
-      TRK_RECOVER: mask_as_sent = (ack.mask == (entry_region_lock ? region_mask : own_bit));
+      TRK_RECOVER: mask_as_sent = (ack.mask == entry_recover_mask);
       default: mask_as_sent = (ack.mask == '0);
     endcase
   end
