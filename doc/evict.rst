@@ -14,6 +14,11 @@ bits above the region size match the block's. ``pre_fold_ok`` marks such ways
 and ``pre_fold_way`` names the lowest matching region way. Both are zero when
 lazy merge is off or the region size is 1.
 
+The ways are judged as read, before S4 learns which of them failed their
+check. A way with an uncorrectable word (``pre_ue``) can be marked on its raw
+contents, and S4 clears its mark and locks it as a target, so it is never
+folded or folded into.
+
 Way choice (S4)
 ---------------
 
@@ -179,9 +184,10 @@ Checker
 ================== ============================================================
 Assertion group    Property
 ================== ============================================================
-fold candidates    every candidate is a valid EM block with a valid region entry
-                   of the same owner and region, and only with lazy merge on
-                   and a region size above 1
+fold candidates    every candidate without an uncorrectable word is a valid EM
+                   block with a valid region entry of the same owner and
+                   region, and only with lazy merge on and a region size
+                   above 1
 way choice         a way is found only when needed, an invalid way is the
                    first one, a victim is eligible and follows the tree, and
                    nothing is found only when no way is free or eligible

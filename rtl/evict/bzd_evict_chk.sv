@@ -11,6 +11,7 @@ module bzd_evict_chk
 
     // S3 fold candidates
     input bzd_entry_t pre_entry[NUM_WAYS],
+    input logic [NUM_WAYS-1:0] pre_ue,
     input logic [NUM_WAYS-1:0] pre_fold_ok,
     input logic [WAY_W-1:0] pre_fold_way[NUM_WAYS],
 
@@ -128,7 +129,8 @@ module bzd_evict_chk
     return result;
   endfunction
 
-  // Fold candidates are region entries of the same owner and region
+  // Fold candidates are region entries of the same owner and region. A way that failed its
+  // check is left out, because S4 never folds it and its raw vector need not name one core.
   always_comb begin
     for (int v = 0; v < NUM_WAYS; v++) begin
       bzd_entry_t block;
@@ -143,7 +145,7 @@ module bzd_evict_chk
   end
 
   a_fold_candidate :
-  assert property (@(posedge clk) disable iff (!rst_n) (pre_fold_ok & ~candidate_ok) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (pre_fold_ok & ~pre_ue & ~candidate_ok) == '0);
 
   // One way is chosen, an invalid one before any victim
   assign eligible = ch_valid & ~ch_locked & ~ch_touched;
@@ -327,6 +329,7 @@ bind bzd_evict bzd_evict_chk u_bzd_evict_chk (
     .rlog(ctl.rlog),
     .interval(ctl.pace),
     .pre_entry(vic.pre_entry),
+    .pre_ue(vic.pre_ue),
     .pre_fold_ok(vic.pre_fold_ok),
     .pre_fold_way(vic.pre_fold_way),
     .ch_need(vic.ch_need),

@@ -5,6 +5,10 @@ interface bzd_victim_if;
 
   // S3 fold precompute
   bzd_entry_t pre_entry[NUM_WAYS];
+  // Lost ways at S3, read only by the eviction checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_WAYS-1:0] pre_ue;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_WAYS-1:0] pre_fold_ok;
   logic [WAY_W-1:0] pre_fold_way[NUM_WAYS];
 
@@ -45,6 +49,7 @@ interface bzd_victim_if;
 
   modport evict(
       input pre_entry,
+      input pre_ue,
       output pre_fold_ok,
       output pre_fold_way,
       input ch_need,
@@ -80,6 +85,7 @@ interface bzd_victim_if;
 
   modport lookup(
       output pre_entry,
+      output pre_ue,
       input pre_fold_ok,
       input pre_fold_way,
       output ch_need,

@@ -207,6 +207,7 @@ module bzd_lookup
       .s3_retried(s3_retried),
       .s3_credits(s3_credits),
       .s3_entry(patched_entry),
+      .s3_ue(vic.pre_ue),
       .s4(s4)
   );
 

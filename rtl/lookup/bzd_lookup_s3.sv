@@ -33,6 +33,7 @@ module bzd_lookup_s3
     output logic s3_retried,
     output logic [CREDIT_W-1:0] s3_credits,
     output bzd_entry_t [NUM_WAYS-1:0] s3_entry,
+    output logic [NUM_WAYS-1:0] s3_ue,
     output bzd_lkp_s4_t s4
 );
 
@@ -134,6 +135,7 @@ module bzd_lookup_s3
   end
 
   assign s3_entry = entry;
+  assign s3_ue = ue;
 
   // Track pseudo-LRU writes made after the S1 read, which the array does not forward
   always_ff @(posedge clk) begin
