@@ -603,3 +603,48 @@ response in. A request that waits on one recovery completes well within the
 storm bound of 4,000 cycles, and about ten overlapping recoveries would use
 it up, which the specification does not bound. These estimates were not
 measured.
+
+Long random regression
+----------------------
+
+The random ECC test (``top_ecc_random``) was run on seeds 101 to 150 at its
+default length. Two faults were found, and both are fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - Core o owns region R in a region entry. A GetS from core p demotes
+       block b of R into a block entry S {o, p}. The region entry's body is
+       then lost. The recovery sends every core a BackInv with every block of
+       R, so o drops its S copy of b while the block entry still names o. An
+       Upgrade from o for b, parked on the recovery, is then answered with
+       GrantM without data, and o stores into stale data.
+     - critical
+     - A region recovery leaves out of its mask every block that another
+       trusted entry of the set tracks (interface specification,
+       "Uncorrectable errors"). The mask is built at S5 from the set as the
+       recovering lookup saw it and is kept in the tracker's pending blocks,
+       against which the InvAcks are screened. The lock still covers the
+       region.
+     - ``top_ecc_random`` (seeds 101, 103 and 105), lookup checker (the mask
+       rebuilt block by block from the other entries' addresses); a directed
+       top-level case is not written yet
+   * - L2
+     - The eviction checker's fold-candidate assertion failed on a lookup
+       of a set holding an EM block entry with a lost body. S3 marks fold
+       candidates on the ways as read, so the raw sharer vector of the lost
+       way, which need not name one core, was marked. S4 never folds a lost
+       way or into one, so the design was right and the checker read ways
+       that the design does not use.
+     - minor
+     - The lookup passes the lost ways of S3 to the eviction unit
+       (``pre_ue``), and the checker leaves them out of the fold-candidate
+       assertion.
+     - ``top_ecc_random`` (seed 102)
