@@ -10,6 +10,7 @@ module bzd_tracker_screen
     // Response-in events
     input  logic     ack_valid,
     input  bzd_ack_t ack,
+    input  logic     ack_early,
     output logic     ack_ready,
     output logic     ack_accept,
 
@@ -52,6 +53,8 @@ module bzd_tracker_screen
   logic          [     BADDR_W-1:0] entry_addr;
   logic                             entry_region_lock;
   logic          [      RLOG_W-1:0] entry_rlog;
+  logic                             entry_backinv;
+  bzd_opcode_e                      screen_opcode;
   logic          [      CORE_W-1:0] entry_requester;
   bzd_follow_e                      entry_follow;
   logic          [   NUM_CORES-1:0] entry_cores;
@@ -84,6 +87,7 @@ module bzd_tracker_screen
   logic          [   NUM_CORES-1:0] sent_cores         [NUM_TRACKERS];
   logic          [   NUM_CORES-1:0] open_cores         [NUM_TRACKERS];
   logic          [   NUM_CORES-1:0] sent_core_bit;
+  logic          [NUM_TRACKERS-1:0] backinv_sent;
 
   // Hold ready low until the first cycle after reset
   always_ff @(posedge clk) begin
@@ -120,6 +124,9 @@ module bzd_tracker_screen
     // only once the snoop that this use of the tracker sent to it has left.
     assign open_blocks[t] = trk[t].pending_blocks & sent_blocks[t];
     assign open_cores[t] = trk[t].pending_cores & sent_cores[t];
+
+    // A block victim in EM sends a BackInv with the block's bit, one in S sends Invs
+    assign backinv_sent[t] = (sent_blocks[t] != '0);
   end
 
   // Read the addressed tracker
@@ -127,6 +134,7 @@ module bzd_tracker_screen
   assign entry_addr = trk[ack.tracker].addr;
   assign entry_region_lock = trk[ack.tracker].region_lock;
   assign entry_rlog = trk[ack.tracker].rlog;
+  assign entry_backinv = backinv_sent[ack.tracker];
   assign entry_requester = trk[ack.tracker].requester;
   assign entry_follow = bzd_follow_e'(trk[ack.tracker].follow);
   assign entry_cores = open_cores[ack.tracker];
@@ -149,7 +157,7 @@ module bzd_tracker_screen
 
   always_comb begin
     case (entry_kind)
-      TRK_EVICT_BLOCK: mask_as_sent = (ack.mask == '0) || (ack.mask == own_bit);
+      TRK_EVICT_BLOCK: mask_as_sent = (ack.mask == (entry_backinv ? own_bit : '0));
       TRK_RECOVER: mask_as_sent = (ack.mask == entry_recover_mask);
       default: mask_as_sent = (ack.mask == '0);
     endcase
@@ -168,6 +176,11 @@ module bzd_tracker_screen
   assign take_region_wbdata = is_region_victim && is_owner && addr_group && wb_block_open;
   assign take_compack = compack_due[ack.tracker] && is_owner && addr_block;
 
+  // Decode an early answer as a message that no tracker awaits. The bit comes from a flip-flop
+  // of the event queue and joins the opcode ahead of the tracker mux, so the screen path gains
+  // no gate.
+  assign screen_opcode = ack_early ? OP_NONE : bzd_opcode_e'(ack.opcode);
+
   always_comb begin
     update_core_clear  = 1'b0;
     update_block_clear = 1'b0;
@@ -175,7 +188,7 @@ module bzd_tracker_screen
     update_compack     = 1'b0;
     update_fwdack      = 1'b0;
     ack_accept         = 1'b0;
-    case (ack.opcode)
+    case (screen_opcode)
       OP_INVACK: begin
         ack_accept         = take_invack || take_region_invack;
         update_core_clear  = take_invack;
