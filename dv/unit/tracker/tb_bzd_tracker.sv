@@ -201,6 +201,11 @@ module tb_bzd_tracker;
     return d;
   endfunction
 
+  // A recovery carries its BackInv mask in its pending blocks, here the whole block or region
+  function automatic bit [GROUP_BLOCKS-1:0] recover_blocks(bzd_trk_alloc_t d);
+    return d.region_lock ? bzd_region_mask(d.addr, d.rlog) : GROUP_BLOCKS'(1) << d.addr[3:0];
+  endfunction
+
   function automatic bit [NUM_CORES-1:0] core_bit(int core);
     return NUM_CORES'(1) << core;
   endfunction

@@ -518,6 +518,7 @@ task automatic recover_lookup(lookup_t l);
   d.addr = d.region_lock ? (addr & ~((BADDR_W'(1) << ctl.rlog) - 1)) : addr;
   d.set = l.set;
   d.pending_cores = '1;
+  d.pending_blocks = recover_blocks(d);
   d.count = PENDING_W'(NUM_CORES);
   w = wait_on(WAIT_TRACKER, srch.alloc_tid[0], srch.alloc_gen[0], l.set);
   recent_alloc[1] = recent_alloc[0];

@@ -9,6 +9,7 @@ function automatic bzd_trk_alloc_t recover_alloc_of(bit [BADDR_W-1:0] addr, bit 
   d.rlog = rlog;
   d.set = set;
   d.pending_cores = '1;
+  d.pending_blocks = recover_blocks(d);
   d.count = PENDING_W'(NUM_CORES);
   return d;
 endfunction
