@@ -31,6 +31,7 @@ SIM_LIST := rtl/bzd_sim.f
 CHK_LIST := rtl/bzd_chk.f
 SDC := syn/bzd.sdc
 
+include rtl/sizes.mk
 include tools/tools.mk
 
 VERILATOR ?= verilator
@@ -65,10 +66,13 @@ LIB_BUILDS := \
   bzd_secded_fix/DATA_W=129 \
   bzd_ram_sp/WORDS=64/WIDTH=32 \
   bzd_ram_sp/WORDS=256/WIDTH=206 \
+  bzd_ram_sp/WORDS=32/WIDTH=256 \
+  bzd_ram_sp/WORDS=16/WIDTH=256 \
   bzd_ram_sp/WORDS=1024/WIDTH=300 \
   bzd_ram_1r1w/WORDS=64/WIDTH=32 \
   bzd_ram_1r1w/WORDS=1024/WIDTH=15 \
-  bzd_ram_1r1w/WORDS=256/WIDTH=100
+  bzd_ram_1r1w/WORDS=256/WIDTH=100 \
+  bzd_ram_1r1w/WORDS=16/WIDTH=64
 
 # Expand one library build into its top and parameter words for the shell loops below
 split_build = top=$${build%%/*}; params=$${build\#*/}; params=$${params//\// }
@@ -88,9 +92,11 @@ help:
 	@echo "  mutants      planted one-line faults against their tests (doc/mutants.rst)"
 	@echo "  mutants-check  every mutant applies to a copy and builds"
 	@echo "  mutants-ci   every row of the mutant table against the results of make test"
-	@echo "  synth        synthesis of $(TOP) at the slow corner"
+	@echo "  synth        synthesis of $(TOP) at the slow corner, at the size SIZE gives"
 	@echo "  clean        remove $(BUILD)/"
 	@echo "Variables: JOBS=$(JOBS) BUILD_JOBS=$(BUILD_JOBS) SEEDS (overrides every test's seeds)"
+	@echo "  SIZE=$(SIZE) (one of $(SIZES)) selects the build size of synthesis and the proofs,"
+	@echo "  and limits lint and elab to that size when given"
 
 # Run every CI stage, side by side where they do not depend on each other. Each stage keeps its own log and
 # result under $(CI_DIR), and the summary prints the time of each. The mutants judge each test from the results
@@ -129,14 +135,18 @@ lint-lib:
 	    $(LIB_SOURCES) $(LIB_MODELS) $(LIB_CHECKERS); \
 	done
 
-lint-design: require-rtl-list
-	@echo "LINT $(TOP) design"
-	@$(VERILATOR_LINT) --quiet --top-module $(TOP) $(call list_flags,$(wildcard $(SIM_LIST)) $(RTL_LIST))
-	@$(SLANG_LINT) --top $(TOP) $(call list_flags,$(wildcard $(SIM_LIST)) $(RTL_LIST))
-	@echo "LINT $(TOP) design with checkers"
-	@$(VERILATOR_LINT) --quiet --top-module $(TOP) \
+lint-design: $(CHECK_SIZES:%=lint-design-%)
+
+$(SIZES:%=lint-design-%): lint-design-%: require-rtl-list
+	@echo "LINT $(TOP) design, $* size"
+	@$(VERILATOR_LINT) --quiet --top-module $(TOP) $(call size_defines,$*) \
+	  $(call list_flags,$(wildcard $(SIM_LIST)) $(RTL_LIST))
+	@$(SLANG_LINT) --top $(TOP) $(call size_defines,$*) $(call list_flags,$(wildcard $(SIM_LIST)) $(RTL_LIST))
+	@echo "LINT $(TOP) design with checkers, $* size"
+	@$(VERILATOR_LINT) --quiet --top-module $(TOP) $(call size_defines,$*) \
 	  $(call list_flags,$(wildcard $(SIM_LIST)) $(RTL_LIST) $(wildcard $(CHK_LIST)))
-	@$(SLANG_LINT) --top $(TOP) $(call list_flags,$(wildcard $(SIM_LIST)) $(RTL_LIST) $(wildcard $(CHK_LIST)))
+	@$(SLANG_LINT) --top $(TOP) $(call size_defines,$*) \
+	  $(call list_flags,$(wildcard $(SIM_LIST)) $(RTL_LIST) $(wildcard $(CHK_LIST)))
 
 require-rtl-list:
 	@test -f $(RTL_LIST) || { echo "$(RTL_LIST) is missing, so the design cannot be checked"; exit 1; }
@@ -152,9 +162,11 @@ elab-lib:
 	  $(call synth_lint,$$top,$$(printf -- '-G %s ' $$params) $(LIB_SOURCES)); \
 	done
 
-elab-design: require-rtl-list
-	@echo "ELAB $(TOP)"
-	@$(call synth_lint,$(TOP),-f $(RTL_LIST))
+elab-design: $(CHECK_SIZES:%=elab-design-%)
+
+$(SIZES:%=elab-design-%): elab-design-%: require-rtl-list
+	@echo "ELAB $(TOP), $* size"
+	@$(call synth_lint,$(TOP),$(call size_defines,$*) -f $(RTL_LIST))
 
 # Tests. Each dv/*/tests.mk and dv/unit/*/tests.mk adds its tests to TESTS.
 
@@ -208,7 +220,7 @@ include dv/regress/regress.mk
 
 # Synthesis of the full design
 
-SYNTH_DIR := $(BUILD)/synth
+SYNTH_DIR := $(BUILD)/synth$(if $(filter-out full,$(SIZE)),-$(SIZE))
 
 synth:
 	@missing=""; for input in $(RTL_LIST) $(SDC) $(SYNTH_INPUTS); do \
@@ -216,7 +228,7 @@ synth:
 	done; \
 	if [[ -n $$missing ]]; then echo "synth: missing inputs:$$missing"; exit 1; fi
 	@mkdir -p $(SYNTH_DIR)
-	@set -o pipefail; $(call synth_run,$(TOP),$(SDC),$(SYNTH_DIR)/$(TOP).v,-f $(RTL_LIST)) 2>&1 | \
+	@set -o pipefail; $(call synth_run,$(TOP),$(SDC),$(SYNTH_DIR)/$(TOP).v,$(SIZE_DEFINES) -f $(RTL_LIST)) 2>&1 | \
 	  tee $(SYNTH_DIR)/synth.log
 
 clean:
@@ -225,4 +237,5 @@ clean:
 FORCE:
 
 .PHONY: help ci lint lint-lib lint-design require-rtl-list elab elab-lib elab-design test list-tests \
+  $(SIZES:%=lint-design-%) $(SIZES:%=elab-design-%) \
   model synth clean FORCE
