@@ -11,6 +11,7 @@ module bzd_evict_chk
 
     // S3 fold candidates
     input bzd_entry_t pre_entry[NUM_WAYS],
+    input logic [NUM_WAYS-1:0] pre_ue,
     input logic [NUM_WAYS-1:0] pre_fold_ok,
     input logic [WAY_W-1:0] pre_fold_way[NUM_WAYS],
 
@@ -38,6 +39,7 @@ module bzd_evict_chk
     input logic [GEN_W-1:0] bl_gen,
     input logic bl_commit,
     input logic bl_recover,
+    input logic [GROUP_BLOCKS-1:0] bl_tracked,
     input logic [BADDR_W-1:0] bl_addr,
     input bzd_trk_alloc_t bl_alloc,
     input logic bl_snp_valid,
@@ -127,7 +129,8 @@ module bzd_evict_chk
     return result;
   endfunction
 
-  // Fold candidates are region entries of the same owner and region
+  // Fold candidates are region entries of the same owner and region. A way that failed its
+  // check is left out, because S4 never folds it and its raw vector need not name one core.
   always_comb begin
     for (int v = 0; v < NUM_WAYS; v++) begin
       bzd_entry_t block;
@@ -142,7 +145,7 @@ module bzd_evict_chk
   end
 
   a_fold_candidate :
-  assert property (@(posedge clk) disable iff (!rst_n) (pre_fold_ok & ~candidate_ok) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (pre_fold_ok & ~pre_ue & ~candidate_ok) == '0);
 
   // One way is chosen, an invalid one before any victim
   assign eligible = ch_valid & ~ch_locked & ~ch_touched;
@@ -193,14 +196,16 @@ module bzd_evict_chk
       (bl_snp.gen == bl_gen) && bl_snp.dir_inv;
 
   // A recovery locks the block, or the region from its first block under the applied size,
-  // and awaits one InvAck from every core
-  assign recover_mask = (bl_victim.key.fmt == FMT_REGION) ? bzd_region_mask(bl_addr, rlog) :
-      (GROUP_BLOCKS'(1) << bl_addr[3:0]);
+  // and awaits one InvAck from every core. A region's BackInvs leave out the blocks that other
+  // entries of the set track, which the tracker keeps as its pending blocks.
+  assign recover_mask = (bl_victim.key.fmt == FMT_REGION) ?
+      (bzd_region_mask(bl_addr, rlog) & ~bl_tracked) : (GROUP_BLOCKS'(1) << bl_addr[3:0]);
   assign recover_alloc_ok = bl_victim.key.valid && (bl_alloc.kind == TRK_RECOVER) &&
       (bl_alloc.addr == bl_addr) && (bl_alloc.region_lock == (bl_victim.key.fmt == FMT_REGION)) &&
       (bl_alloc.rlog == rlog) && (bl_alloc.set == bl_set) && (bl_alloc.way_mask == '0) &&
       (bl_alloc.requester == '0) && (bl_alloc.follow == FOLLOW_NONE) && !bl_alloc.expect_compack &&
-      (bl_alloc.pending_cores == '1) && (bl_alloc.pending_blocks == '0) &&
+      (bl_alloc.pending_cores == '1) && (bl_alloc.pending_blocks == recover_mask) &&
+      (recover_mask != '0) && ((bl_victim.key.fmt == FMT_REGION) || (bl_tracked == '0)) &&
       (int'(bl_alloc.count) == NUM_CORES) && !bl_snp_valid &&
       ((bl_victim.key.fmt == FMT_BLOCK) || ((bl_addr[3:0] & 4'((5'd1 << rlog) - 5'd1)) == '0));
 
@@ -324,6 +329,7 @@ bind bzd_evict bzd_evict_chk u_bzd_evict_chk (
     .rlog(ctl.rlog),
     .interval(ctl.pace),
     .pre_entry(vic.pre_entry),
+    .pre_ue(vic.pre_ue),
     .pre_fold_ok(vic.pre_fold_ok),
     .pre_fold_way(vic.pre_fold_way),
     .ch_need(vic.ch_need),
@@ -344,6 +350,7 @@ bind bzd_evict bzd_evict_chk u_bzd_evict_chk (
     .bl_gen(vic.bl_gen),
     .bl_commit(vic.bl_commit),
     .bl_recover(vic.bl_recover),
+    .bl_tracked(vic.bl_tracked),
     .bl_addr(vic.bl_addr),
     .bl_alloc(vic.bl_alloc),
     .bl_snp_valid(vic.bl_snp_valid),

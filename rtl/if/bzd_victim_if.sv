@@ -5,6 +5,10 @@ interface bzd_victim_if;
 
   // S3 fold precompute
   bzd_entry_t pre_entry[NUM_WAYS];
+  // Lost ways at S3, read only by the eviction checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_WAYS-1:0] pre_ue;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_WAYS-1:0] pre_fold_ok;
   logic [WAY_W-1:0] pre_fold_way[NUM_WAYS];
 
@@ -29,6 +33,7 @@ interface bzd_victim_if;
   logic [GEN_W-1:0] bl_gen;
   logic bl_commit;
   logic bl_recover;
+  logic [GROUP_BLOCKS-1:0] bl_tracked;
   bzd_trk_alloc_t bl_alloc;
   logic bl_snp_valid;
   bzd_msg_t bl_snp;
@@ -44,6 +49,7 @@ interface bzd_victim_if;
 
   modport evict(
       input pre_entry,
+      input pre_ue,
       output pre_fold_ok,
       output pre_fold_way,
       input ch_need,
@@ -64,6 +70,7 @@ interface bzd_victim_if;
       input bl_gen,
       input bl_commit,
       input bl_recover,
+      input bl_tracked,
       output bl_alloc,
       output bl_snp_valid,
       output bl_snp,
@@ -78,6 +85,7 @@ interface bzd_victim_if;
 
   modport lookup(
       output pre_entry,
+      output pre_ue,
       input pre_fold_ok,
       input pre_fold_way,
       output ch_need,
@@ -98,6 +106,7 @@ interface bzd_victim_if;
       output bl_gen,
       output bl_commit,
       output bl_recover,
+      output bl_tracked,
       input bl_alloc,
       input bl_snp_valid,
       input bl_snp,

@@ -207,6 +207,7 @@ module bzd_lookup
       .s3_retried(s3_retried),
       .s3_credits(s3_credits),
       .s3_entry(patched_entry),
+      .s3_ue(vic.pre_ue),
       .s4(s4)
   );
 
@@ -315,6 +316,7 @@ module bzd_lookup
       .victim_entry(vic.bl_victim),
       .victim_commit(vic.bl_commit),
       .victim_recover(vic.bl_recover),
+      .victim_tracked(vic.bl_tracked),
       .alloc_valid(alloc_valid),
       .alloc_data(alloc_data),
       .park_valid(srch.park_valid),
