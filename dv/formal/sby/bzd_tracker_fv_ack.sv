@@ -40,7 +40,6 @@ module bzd_tracker_fv_ack
   logic                              same_group;
   logic                              in_lock;
   logic           [GROUP_BLOCKS-1:0] own_block;
-  logic           [GROUP_BLOCKS-1:0] lock_blocks;
   logic                              one_open_block;
   logic           [GROUP_BLOCKS-1:0] reported_blocks;
   logic           [   NUM_CORES-1:0] reported_cores;
@@ -85,7 +84,6 @@ module bzd_tracker_fv_ack
   always_comb begin
     for (int b = 0; b < GROUP_BLOCKS; b++) begin
       own_block[b]   = (b == int'(entry.addr[3:0]));
-      lock_blocks[b] = ((b >> entry.rlog) == (int'(entry.addr[3:0]) >> entry.rlog));
     end
   end
 
@@ -109,8 +107,7 @@ module bzd_tracker_fv_ack
           awaited = from_snooped_core && same_block &&
               ack_msg.mask == ((reported_blocks != '0) ? own_block : '0);
           TRK_RECOVER:
-          awaited = from_snooped_core && same_block &&
-              ack_msg.mask == (entry.region_lock ? lock_blocks : own_block);
+          awaited = from_snooped_core && same_block && ack_msg.mask == entry.pending_blocks;
           TRK_EVICT_REGION: awaited = from_owner && same_block && one_open_block;
           default: awaited = 1'b0;
         endcase
