@@ -69,22 +69,23 @@ shared machine, against 3 to 8 minutes for the balanced build.
 Results
 -------
 
-The figures below were measured on the RTL of this release by ``make synth``
-(balanced) and by ``make synth SYNTH_GOAL=speed`` (the speed build), each at
-full size with ``JOBS=4``. The speed build gave 480,420 cells and 244,285 um2
-with the same 74,422 flip-flops and 66 macros.
+The balanced figures below were measured by ``make synth`` at full size with
+``JOBS=4`` on the RTL of this release. The speed build (``make synth
+SYNTH_GOAL=speed``) was run on the RTL just before the recovery mask that
+leaves out blocks other entries track; it gave 480,420 cells and 244,285 um2
+with 74,422 flip-flops and 66 macros.
 
 ========= ============== ========= ============== ============
 Unit      Module         Cells     Area (um2)     Flip-flops
 ========= ============== ========= ============== ============
-ingress   bzd_ingress       33,743        4,932.4        9,217
-dirarray  bzd_dirarray     151,761      198,630.7       10,607
-lookup    bzd_lookup        37,387        5,221.4        6,786
-tracker   bzd_tracker      163,569       23,338.4       34,336
-protocol  bzd_protocol      28,883        4,070.1        6,982
-evict     bzd_evict         34,823        4,631.9        5,609
-csr       bzd_csr            4,023          558.0          885
-total                      454,199      241,383.4       74,422
+ingress   bzd_ingress       33,771        4,929.6        9,217
+dirarray  bzd_dirarray     152,316      198,669.5       10,607
+lookup    bzd_lookup        39,092        5,411.6        6,802
+tracker   bzd_tracker      162,921       23,398.5       34,336
+protocol  bzd_protocol      29,041        4,076.6        6,982
+evict     bzd_evict         34,547        4,618.2        5,609
+csr       bzd_csr            4,042          557.1          885
+total                      455,740      241,661.5       74,438
 ========= ============== ========= ============== ============
 
 The dirarray area includes the macros, which take 176,671 um2 of the total.
@@ -99,18 +100,17 @@ Figure                              Value        Make target
 =================================== ============ =====================
 fakeram7_256x256 macros             64           ``synth``
 fakeregfile_128x64 macros           2            ``synth``
-Setup slack, layout estimate        +7 ps        ``synth``
+Setup slack, layout estimate        +22 ps       ``synth``
 Worst hold slack, fast corner       +15.3 ps     ``synth``
 Shortest period, speed build        1,741 ps     ``synth`` (``SYNTH_GOAL=speed``)
 =================================== ============ =====================
 
-By the layout estimate the latest paths are the S4 loop, from the S5 record
-through the bypass, the decision table and the count of snoop targets back to
-the S5 record (depth 45, +7.0 ps), the response output from the response queue
-count (depth 28, +18.8 ps), the write-buffer drain to the write data of the way
-macros (depth 15, +27.7 ps) and the snoop output from the snoop queue count
-(depth 29, +63.8 ps). All are within 100 ps of the clock and are the paths to
-watch at layout.
+By the layout estimate the latest paths are the recovery hold's fresh entry
+through the pacer's arbiter to its priority mask (depth 42, +22.3 ps), the
+write-buffer drain to the write data of the way macros (depth 15, +25.8 ps),
+the S4 loop from the region size of the MODE register to the S5 record (depth
+47, +31.1 ps) and the response output from the error queue (depth 28, +79.6
+ps). All are within 100 ps of the clock and are the paths to watch at layout.
 
 No path fails at 2.78 ns. Built for speed, the design reaches 1.74 ns by the
 layout estimate.

@@ -108,8 +108,8 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | compression, block-only mode, same trace | some | 16,384 | `make test-top_compress` |
 | line and branch coverage of the RTL | 90% each | 99.5% of lines, 99.1% of branches (doc/coverage.rst) | `make coverage` |
 | longest acknowledgement delay in any test | 511 cycles (specification) | 507 cycles | `make test` |
-| clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, setup slack +7 ps by the layout estimate, hold +15.3 ps at the fast corner | `make synth` |
-| size | | 454,199 cells, 241,383 um2, 74,422 flip-flops, 64 + 2 macros | `make synth` |
+| clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, setup slack +22 ps by the layout estimate, hold +15.3 ps at the fast corner | `make synth` |
+| size | | 455,740 cells, 241,662 um2, 74,438 flip-flops, 64 + 2 macros | `make synth` |
 | size of the layout build (16 cores, 8 trackers, 128 sets, 8 retry entries) | | 166,216 cells, 199,366 um2, 27,040 flip-flops, 64 macros, setup slack +9 ps by the layout estimate | `make synth SIZE=layout` |
 | flip-flops of bzd_dirarray | at most 20,000 | 10,607 | `make synth` |
 | layout at the layout size, setup at the slow and fast corners | no negative slack | +167.71 ps (WC), +843.86 ps (BC) | `make pnr` |
@@ -131,7 +131,7 @@ request over the window.
 it out under the stock OpenROAD flow on ASAP7 with `syn/pnr/config.mk` and
 `syn/pnr/bzd_pnr.sdc`, then proves the routed netlist equal to the RTL of the
 same size and reads the reports with `syn/pnr/report.py`. The full design
-(454,364 cells) is too large to lay out whole, so the layout size reduces the
+(455,740 cells) is too large to lay out whole, so the layout size reduces the
 four size macros to 16 cores, 8 trackers, 128 sets and 8 retry entries. It
 keeps the 16 ways, the four banks, the five-stage pipeline and the 64 way
 macros, and it keeps every unit, so the paths between units are laid out
