@@ -482,6 +482,14 @@ bool RefModel::ever_targeted(int tracker, int gen, int core) const {
   return it != binding_targets_.end() && it->second[core];
 }
 
+// An open recovery holds this tracker and generation
+bool RefModel::recovery_binding(int tracker, int gen) const {
+  for (const auto& [id, txn] : txns_) {
+    if (txn.kind == Kind::Recover && txn.tid == tracker && txn.gen == gen) return true;
+  }
+  return false;
+}
+
 int RefModel::set_occupancy(int set) const { return static_cast<int>(sets_[set].size()); }
 
 void RefModel::inject(uint64_t cycle, int set, int way, Addr addr, bool region, int owner, EccFault fault) {
@@ -1815,12 +1823,37 @@ RefModel::Taken RefModel::take_uncorrectable(uint64_t cycle, uint64_t issue, int
   } else if (!drop_flush_eviction(cycle, entry)) {
     fail(cycle, "the entry in" + where(*body) + " was already gone when " + d.str() + " took it");
   }
-  start_recovery(cycle, d, entry);
+  start_recovery(cycle, d, entry, recovery_mask(issue, set, entry));
   return taken;
 }
 
-void RefModel::start_recovery(uint64_t cycle, const Decision& d, const Entry& entry) {
-  const uint16_t mask = entry.region ? region_group_mask(entry.addr, mode_.rlog) : block_bit(entry.addr);
+// Blocks of a region recovery's BackInvs: the region less the blocks that other trusted ways of the set track
+uint16_t RefModel::recovery_mask(uint64_t issue, int set, const Entry& entry) const {
+  if (!entry.region) return block_bit(entry.addr);
+  uint16_t mask = region_group_mask(entry.addr, mode_.rlog);
+  for (const Entry& other : sets_[set]) {
+    if (other.id == entry.id || other.key_lost) continue;
+
+    // Skip a way whose body the lookup also reads as lost
+    bool lost = false;
+    for (const Fault& fault : faults_) {
+      if (fault.set == set && fault.entry_id == other.id && fault.kind == EccFault::Body && !fault.taken &&
+          !fault.rewritten && fault.cycle < issue) {
+        lost = true;
+      }
+    }
+    if (lost) continue;
+
+    if (!other.region && region_base(other.addr, mode_.rlog) == entry.addr) {
+      mask &= static_cast<uint16_t>(~block_bit(other.addr));
+    } else if (other.region && other.addr == entry.addr) {
+      mask &= static_cast<uint16_t>(~(other.presence << (entry.addr & 15)));
+    }
+  }
+  return mask;
+}
+
+void RefModel::start_recovery(uint64_t cycle, const Decision& d, const Entry& entry, uint16_t mask) {
   if (d.victim_region != entry.region || d.victim_addr != entry.addr || d.victim_mask != mask) {
     fail(cycle, "recovery " + d.str() + " names another entry than the model's " +
                     (entry.region ? "region " : "block ") + hex(entry.addr) + " mask " + hex(mask));

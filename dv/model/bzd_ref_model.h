@@ -380,6 +380,7 @@ class RefModel {
   bool awaits(Addr block, int core) const;
   bool ever_targeted(int tracker, int gen, int core) const;
   int last_generation(int tracker) const { return last_gen_[tracker]; }
+  bool recovery_binding(int tracker, int gen) const;
   bool block_locked(Addr block) const;
   int set_occupancy(int set) const;
   int active_transactions() const { return static_cast<int>(txns_.size()); }
@@ -517,7 +518,8 @@ class RefModel {
   void rewrite_way(int set, int way, uint64_t issue);
   void rewrite_entries(int set, const std::set<uint64_t>& ids, uint64_t issue);
   Taken take_uncorrectable(uint64_t cycle, uint64_t issue, int set, const Decision& d);
-  void start_recovery(uint64_t cycle, const Decision& d, const Entry& entry);
+  uint16_t recovery_mask(uint64_t issue, int set, const Entry& entry) const;
+  void start_recovery(uint64_t cycle, const Decision& d, const Entry& entry, uint16_t mask);
   bool trackers_may_be_full(uint64_t cycle) const;
   bool drop_flush_eviction(uint64_t cycle, const Entry& entry);
 

@@ -1379,7 +1379,8 @@ void recovery_behind_grant() {
   Addr z = bench.addr(set, 0x31, 0);
   Message gets = bench.request(OP_GETS, 9, z, 1);
   Addr base = region_base(p, 3);
-  decide_at(bench, gets, recovery(bench, gets, true, base, region_group_mask(base, 3)), bench.cycle + 6);
+  uint16_t mask = region_group_mask(base, 3) & static_cast<uint16_t>(~block_bit(other_owner));
+  decide_at(bench, gets, recovery(bench, gets, true, base, mask), bench.cycle + 6);
   check(bench.failures.empty(), "recovery of core 1's region entry accepted");
   check(bench.model.record(other_owner).str() == "R{2}", "core 2's region entry of the same region stays");
   auto blocks = bench.model.region_blocks();
@@ -1404,7 +1405,7 @@ void recovery_behind_grant() {
   send_recovery(bench, tracker);
   check(bench.failures.size() == failures, "BackInvs after the CompAck are accepted");
   for (int core = 0; core < kCores; ++core) {
-    bench.ack_raw(OP_INVACK, core, tracker, bench.gens[tracker], base, region_group_mask(base, 3));
+    bench.ack_raw(OP_INVACK, core, tracker, bench.gens[tracker], base, mask);
   }
   check(bench.model.active_transactions() == 0, "recovery retired");
   redecide(bench, bench.decision(gets, HIT_NONE), bench.cycle + 1);
@@ -1937,7 +1938,8 @@ void owner_get_after_recovery() {
   bench.model.inject(bench.cycle, set, 0, base, true, 1, EccFault::Body);
   bench.cycle += 2;
   Message fresh = bench.request(OP_PUTS, 70, bench.addr(set, 0x600, 0), 1);
-  decide_at(bench, fresh, recovery(bench, fresh, true, base, region_group_mask(base, 3)), bench.cycle + 6);
+  uint16_t mask = region_group_mask(base, 3) & static_cast<uint16_t>(~block_bit(blk));
+  decide_at(bench, fresh, recovery(bench, fresh, true, base, mask), bench.cycle + 6);
 
   // Core 1 asks for its block while the recovery holds it, and waits
   Message gets = bench.request(OP_GETS, 1, blk, 3);
@@ -1952,7 +1954,7 @@ void owner_get_after_recovery() {
   int tracker = 44;
   auto sent = send_recovery(bench, tracker);
   for (const auto& msg : sent) {
-    bench.ack_raw(OP_INVACK, msg.dst, tracker, bench.gens[tracker], base, region_group_mask(base, 3));
+    bench.ack_raw(OP_INVACK, msg.dst, tracker, bench.gens[tracker], base, mask);
   }
   check(bench.model.active_transactions() == 0 && state(bench, blk) == "EM{1}",
         "the block entry EM{1} of the recovered region stays, got " + state(bench, blk));
