@@ -948,10 +948,19 @@ Case                     Fault                               What must happen
                          after core 1's PutM of one block    PutAck is held 400 cycles on response out, while
                          is decided, with the PutAck still   snoops to core 1 are not delayed, and core 3 takes
                          on its way                          the block in M and stores before the recovery's
-                                                             lookup. The recovery gets exactly two WbData (core
-                                                             1's other block and core 3's store), never the
-                                                             stale copy in core 1's writeback buffer, and a
-                                                             later GetS returns core 3's store.
+                                                             lookup. Core 3's block entry keeps that block out
+                                                             of the mask (0xFD00), so the recovery gets exactly
+                                                             one WbData (core 1's other block), core 3 keeps
+                                                             the block in M and a later GetS returns its store.
+``ecc_region_tracked``   the body of core 5's region entry   Core 5 holds blocks 0 and 1 (block 1 dirty) and
+                         of two blocks, block 0 shared       sends an Upgrade of block 0, whose lookup starts the
+                         with core 6 through a block entry   recovery and waits. The mask leaves block 0 out,
+                         S; then beside core 7's region      every InvAck echoes it, and core 5 still holds
+                         entry of the region (block 4); then block 0 in S at the 128th InvAck. The Upgrade is
+                         with both key copies of core 7's    served after that (Inv to core 6, core 5 ends in M)
+                         entry lost too                      and fresh reads return every store. Core 7's block
+                                                             is left out while its entry reads correctly (mask
+                                                             0xEE00) and stays in when its key is lost (0xFE00).
 ``ecc_flush_step``       the body of a region entry with     A flush step of the change to region size 4
                          three dirty blocks, before a mode   recovers the entry (one BackInv per core with the
                          change                              region's mask, three WbData), and the change

@@ -874,8 +874,8 @@ bool locked_entry(uint64_t seed, bool grant) {
 }
 
 // A PutM decided before a recovery of its region, with its PutAck still in the mesh, while another core takes the
-// block in M and stores. The recovery's hold lets the PutAck clear the owner's writeback buffer first, so the stale
-// copy never reaches the LLC after the newer store.
+// block in M and stores. The writer's block entry keeps that block out of the recovery mask, so the stale copy in
+// the owner's writeback buffer is never snooped and the writer keeps its store.
 
 bool putm_across_recovery(uint64_t seed) {
   const char* what = "PutM with its PutAck in flight across a recovery of its region";
@@ -889,8 +889,7 @@ bool putm_across_recovery(uint64_t seed) {
   std::vector<Addr> blocks = make_region(env, owner, set, 0x3b, 2);
   Addr block = blocks[1];
 
-  // Evict with the PutAck late and the snoops on time, then let another core write the block. A recovery BackInv
-  // that overtook the PutAck would find the stale copy still dirty in the writeback buffer.
+  // Evict with the PutAck late and the snoops on time, then let another core write the block
   env.knobs.extra_response_out[owner] = kLatePutAck;
   env.caches[owner]->evict(block, 2);
   env.run_until([&] { return env.model.record(block).state == DirState::I; }, 200, "the PutM's decision");
@@ -911,13 +910,118 @@ bool putm_across_recovery(uint64_t seed) {
   std::printf("  the owner's writeback buffer still held the block at the recovery's lookup: %d\n", buffered);
   if (!buffered) env.fail("the case was not reached: the PutAck had arrived before the recovery's lookup");
 
-  // Two WbData: the owner's other block and the writer's store, never the stale copy of the PutM
-  watch.check(blocks[0], region_group_mask(blocks[0], 3), 2, what);
+  // The writer's block entry keeps its block out of the mask, so one WbData comes, for the owner's other block
+  uint16_t mask = region_group_mask(blocks[0], 3) & static_cast<uint16_t>(~block_bit(block));
+  watch.check(blocks[0], mask, 1, what);
   expect_ecc(env, before, {0, 1, kCores, BZD_ELOG_UE_BODY, 1}, "after the recovery");
   expect_record(env, "after the recovery", BZD_ELOG_UE_BODY, way, true, blocks[0]);
-  expect_given_up(env, writer, {block}, "writer after the recovery");
+  expect_state(env, writer, block, LineState::M, "writer after the recovery");
   expect_given_up(env, owner, {blocks[0]}, "owner after the recovery");
   reload(env, 9, block);
+  return finish_race(env, Covers(), what);
+}
+
+// A region recovery leaves out the blocks that other entries of the set track. Core o holds two blocks of the
+// region through its region entry and shares the first with core p through a block entry, and its Upgrade of that
+// block meets the lost body. Variant 1 adds a region entry of core q in the region, whose block is also left out.
+// Variant 2 loses the key of that entry as well, so its block stays in the mask.
+
+bool region_tracked(uint64_t seed, int variant) {
+  const char* names[] = {"region recovery beside a block entry of the region",
+                         "region recovery beside a block entry and another owner's region entry",
+                         "region recovery beside a block entry and a region entry with a lost key"};
+  const char* what = names[variant];
+  std::printf("-- %s\n", what);
+  Env env(race_knobs(), seed, "ecc_region_tracked");
+  if (!start_race(env)) return false;
+  RecoveryWatch watch(env);
+  int set = 360;
+  int o = 5;
+  int p = 6;
+  int q = 7;
+  uint32_t upper = 0x3e;
+  Addr shared = env.address(set, upper, 0);
+  Addr own = env.address(set, upper, 1);
+  Addr other = env.address(set, upper, 4);
+  Addr base = region_base(shared, 3);
+
+  // Take two blocks in o's region entry, dirty the second and share the first with p
+  env.caches[o]->load(shared);
+  env.drain();
+  env.caches[o]->load(own);
+  env.drain();
+  env.caches[o]->store(own);
+  env.drain();
+  BlockRecord rec = env.model.record(own);
+  if (rec.state != DirState::R || rec.owner != o) env.fail("setup: second block is " + rec.str());
+  env.caches[p]->load(shared);
+  env.drain();
+  if (env.model.record(shared).state != DirState::S) env.fail("setup: shared block is " + env.model.record(shared).str());
+  expect_state(env, o, shared, LineState::S, "setup");
+
+  // Give q its own region entry of the region
+  int q_way = -1;
+  if (variant > 0) {
+    env.caches[q]->load(other);
+    env.drain();
+    rec = env.model.record(other);
+    if (rec.state != DirState::R || rec.owner != q) env.fail("setup: q's block is " + rec.str());
+    q_way = locate(env, set, base, true, q);
+  }
+  settle(env, set);
+  int way = locate(env, set, base, true, o);
+  std::printf("  o's region entry in way %d, q's in way %d\n", way, q_way);
+
+  uint16_t mask = region_group_mask(base, 3) & static_cast<uint16_t>(~block_bit(shared));
+  if (variant == 1) mask &= static_cast<uint16_t>(~block_bit(other));
+
+  // Note the recovering lookup, o's copy at the last recovery InvAck and the Upgrade's Inv and grant
+  bool upgrade_parked = false;
+  int echo_errors = 0;
+  int recovery_invacks = 0;
+  uint64_t last_invack = 0;
+  LineState o_at_last = LineState::I;
+  uint64_t inv_to_p = 0;
+  watch.on_decision = [&](const Decision& d) {
+    if (d.recover && d.src == o && d.opcode == OP_UPGRADE && d.addr == shared && d.parked) upgrade_parked = true;
+  };
+  env.watch_snoops([&](const Message& msg) {
+    if (msg.opcode == OP_INV && msg.dst == p && msg.addr == shared && !inv_to_p) inv_to_p = env.cycle();
+  });
+  watch.on_response = [&](const Message& msg, bool accepted) {
+    if (msg.opcode != OP_INVACK || !accepted) return;
+    auto found = watch.backinvs.find({msg.tracker, msg.gen});
+    if (found == watch.backinvs.end() || found->second.addr != base) return;
+    if (msg.mask != found->second.mask || msg.addr != base) ++echo_errors;
+    if (++recovery_invacks == kCores) {
+      last_invack = env.cycle();
+      o_at_last = env.caches[o]->state(shared);
+    }
+  };
+
+  env.inject(set, way, EccFault::Body);
+  if (variant == 2) env.inject(set, q_way, EccFault::Key);
+  env.caches[o]->store(shared);
+  env.drain();
+
+  watch.check(base, mask, 1, what);
+  std::printf("  Upgrade parked by the recovering lookup: %d, %d echo mismatches, o held the shared block in %s at "
+              "the last InvAck (cycle %llu), Inv to p in cycle %llu\n",
+              upgrade_parked, echo_errors, o_at_last == LineState::S ? "S" : "another state",
+              (unsigned long long)last_invack, (unsigned long long)inv_to_p);
+  if (!upgrade_parked) env.fail("the Upgrade's lookup did not start the recovery and wait");
+  if (echo_errors) env.fail("recovery InvAcks did not echo the BackInv's address and mask");
+  if (o_at_last != LineState::S) env.fail("o lost its S copy of the shared block to the recovery");
+  if (!inv_to_p || inv_to_p <= last_invack) env.fail("the Upgrade's Inv to p did not follow the recovery");
+  expect_state(env, o, shared, LineState::M, "o after its Upgrade");
+  expect_state(env, p, shared, LineState::I, "p after the Upgrade");
+  expect_given_up(env, o, {own}, "o's region block after the recovery");
+  if (variant == 1) expect_state(env, q, other, LineState::E, "q, whose region entry was left out");
+  if (variant == 2) expect_state(env, q, other, LineState::I, "q, whose region entry lost its key");
+
+  // Read the stored blocks back from a fresh core
+  reload(env, 9, shared);
+  reload(env, 9, own);
   return finish_race(env, Covers(), what);
 }
 
@@ -1285,6 +1389,8 @@ std::vector<RaceTest> ecc_tests() {
       {"ecc_grant_in_flight", [](uint64_t seed) { return locked_entry(seed, true); }},
       {"ecc_putm_recovery", putm_across_recovery},
       {"ecc_flush_step", flush_step},
+      {"ecc_region_tracked",
+       [](uint64_t seed) { return region_tracked(seed, 0) & region_tracked(seed, 1) & region_tracked(seed, 2); }},
       {"ecc_log_fields", log_fields},
       {"ecc_log_lost", log_lost},
   };

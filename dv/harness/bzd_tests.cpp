@@ -1212,7 +1212,8 @@ const std::map<std::string, std::vector<std::string>>& groups() {
       {"registers", {"response_in_rejects", "response_in_framing", "register_map"}},
       {"ecc", {"ecc_single", "ecc_key_copy", "ecc_invalid_body", "ecc_log_fields"}},
       {"ecc_recovery", {"ecc_key_lost", "ecc_body_block", "ecc_full_region", "ecc_several_ways", "ecc_locked_entry",
-                        "ecc_grant_in_flight", "ecc_putm_recovery", "ecc_flush_step", "ecc_log_lost"}},
+                        "ecc_grant_in_flight", "ecc_putm_recovery", "ecc_flush_step", "ecc_region_tracked",
+                        "ecc_log_lost"}},
   };
   return table;
 }
