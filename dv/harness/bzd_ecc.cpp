@@ -197,6 +197,7 @@ class RecoveryWatch {
   uint64_t first_recover = 0;
   uint64_t snoops = 0;
   std::map<std::pair<int, int>, Recovery> backinvs;
+  std::vector<Recovery> finished;
 
   // The BackInvs of one recovery must name the entry, reach every core once and be answered once by each
   const Recovery* check(Addr addr, uint16_t mask, int wbdata, const char* what) {
@@ -256,10 +257,17 @@ class RecoveryWatch {
     if (on_decision) on_decision(d);
   }
 
+  // Long runs reuse tracker and generation, so only BackInvs of an open recovery are kept, and a recovery that
+  // every core has answered is set aside before a later one takes its tracker and generation.
   void snoop(const Message& msg) {
     ++snoops;
-    if (msg.opcode != OP_BACKINV) return;
+    if (msg.opcode != OP_BACKINV || !env_.model.recovery_binding(msg.tracker, msg.gen)) return;
     auto key = std::make_pair(msg.tracker, msg.gen);
+    auto old = backinvs.find(key);
+    if (old != backinvs.end() && old->second.invacks == kCores) {
+      finished.push_back(old->second);
+      backinvs.erase(old);
+    }
     bool fresh = !backinvs.count(key);
     Recovery& rec = backinvs[key];
     if (fresh) {
@@ -1311,8 +1319,11 @@ class EccRandom {
     std::printf("  injected: %d single-bit (%d seen by a lookup), %d one-copy key (%d), %d body (%d), %d key (%d)\n",
                 made[0], seen[0], made[1], seen[1], made[2], seen[2], made[3], seen[3]);
     int complete = 0;
-    for (const auto& [key, rec] : watch_.backinvs) {
-      if (rec.backinvs == kCores && rec.invacks == kCores && rec.cores.count() == static_cast<size_t>(kCores)) {
+    std::vector<RecoveryWatch::Recovery> all = watch_.finished;
+    for (const auto& [key, rec] : watch_.backinvs) all.push_back(rec);
+    for (const RecoveryWatch::Recovery& rec : all) {
+      if (rec.backinvs == kCores && rec.invacks == kCores && rec.cores.count() == static_cast<size_t>(kCores) &&
+          !rec.mixed) {
         ++complete;
       }
     }
