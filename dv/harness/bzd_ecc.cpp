@@ -257,11 +257,11 @@ class RecoveryWatch {
     if (on_decision) on_decision(d);
   }
 
-  // Long runs reuse tracker and generation, so only BackInvs of an open recovery are kept, and a recovery that
-  // every core has answered is set aside before a later one takes its tracker and generation.
+  // Long runs reuse tracker and generation, so BackInvs of an eviction are skipped, and a recovery that every
+  // core has answered is set aside before a later one takes its tracker and generation.
   void snoop(const Message& msg) {
     ++snoops;
-    if (msg.opcode != OP_BACKINV || !env_.model.recovery_binding(msg.tracker, msg.gen)) return;
+    if (msg.opcode != OP_BACKINV || env_.model.eviction_binding(msg.tracker, msg.gen)) return;
     auto key = std::make_pair(msg.tracker, msg.gen);
     auto old = backinvs.find(key);
     if (old != backinvs.end() && old->second.invacks == kCores) {

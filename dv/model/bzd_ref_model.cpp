@@ -482,10 +482,11 @@ bool RefModel::ever_targeted(int tracker, int gen, int core) const {
   return it != binding_targets_.end() && it->second[core];
 }
 
-// An open recovery holds this tracker and generation
-bool RefModel::recovery_binding(int tracker, int gen) const {
+// An open eviction holds this tracker and generation
+bool RefModel::eviction_binding(int tracker, int gen) const {
   for (const auto& [id, txn] : txns_) {
-    if (txn.kind == Kind::Recover && txn.tid == tracker && txn.gen == gen) return true;
+    bool eviction = txn.kind == Kind::EvictBlock || txn.kind == Kind::EvictRegion;
+    if (eviction && txn.tid == tracker && txn.gen == gen) return true;
   }
   return false;
 }

@@ -380,7 +380,7 @@ class RefModel {
   bool awaits(Addr block, int core) const;
   bool ever_targeted(int tracker, int gen, int core) const;
   int last_generation(int tracker) const { return last_gen_[tracker]; }
-  bool recovery_binding(int tracker, int gen) const;
+  bool eviction_binding(int tracker, int gen) const;
   bool block_locked(Addr block) const;
   int set_occupancy(int set) const;
   int active_transactions() const { return static_cast<int>(txns_.size()); }
