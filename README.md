@@ -9,6 +9,8 @@ of up to 16 blocks with a 7-bit owner and a presence bitmap. The organization is
 the cost-effective dual-grain directory of "Analysis and Implementation
 Alternatives of Multi-grain Coherence Directories" (sections 3.3, 5 and 6).
 
+This is release 1.0 of the slice.
+
 ```
                 request in           response in
                     |                     |
@@ -51,8 +53,18 @@ Alternatives of Multi-grain Coherence Directories" (sections 3.3, 5 and 6).
   BackInv with the block or region mask goes to every core, whose dirty blocks
   are written back to the LLC. An entry whose two key copies are lost is
   invalidated and logged as uncontained.
+- A region recovery leaves out of its BackInv mask every block that another
+  entry of the set tracks, so those entries stay exact.
+- Every InvAck, FwdAck, FwdData and WbData is judged by the cycle in which
+  response in took its last flit, so an answer that came before its snoop is
+  rejected however long it waits behind earlier messages.
+- Error-log records of ECC errors name the way, the entry format and the
+  block or region address, or the set of a lost key.
 - One write buffer of 10 records shared by the four array banks, holding only
   the ways that a decision writes.
+- Build sizes: the number of cores, trackers, sets and retry entries is set at
+  build time from four package macros. The full size is the product; reduced
+  sizes serve the proofs and the layout.
 - Mesh ports of 16-byte flits with valid/ready and credits, a one-beat LLC port,
   and APB4 registers with event counters, an error log and an interrupt.
 
@@ -145,13 +157,13 @@ and tools/README.rst names the tools that run each step.
   tracker is in use (design review C7).
 - The scrub rotation is shared by all sets, so the bound on write-back of
   corrected ways holds only while no other set reports a correction in between.
-- The SymbiYosys proofs are bounded at the depths doc/verification.rst gives,
-  except acknowledgement screening, which is a full proof. The lock proof
-  reaches 13 cycles, and the count proof covers snooped cores 0 to 7.
-- An answer that waits in the response-in queue is screened in the cycle it
-  leaves the queue, so an InvAck, FwdAck or FwdData that arrived before its
-  snoop left is accepted when the snoop leaves while it waits. The
-  specification judges it by its arrival.
+- Lock exclusion and the acknowledgement count are proved by k-induction only
+  at the proof size (8 cores, 8 trackers, 64 sets, 4 retry entries). At full
+  size they are bounded (locks 13 cycles, count 12 cycles with snooped cores
+  0 to 7), and the hold, retry and progress proofs are bounded at every size
+  (doc/verification.rst, "Formal proofs"). Two lemmas of the induction proofs
+  describe the harness's lookup pipeline and have no concurrent form in the
+  bound checker.
 - A word with a hard fault in its key copies keeps its set from flushing that
   way, so lost keys can outlast a mode change. Several lost keys in one set are
   invalidated one per lookup, and each lookup counts them again.
