@@ -1226,6 +1226,68 @@ one-bank stream, occupancy 34.0                 0.4998          0.5000
 longest acknowledgement delay, any test         511 cycles      507 cycles
 =============================================== =============== ===============
 
+Long random regression
+----------------------
+
+``make regress`` runs the random, ECC, mode, reset and suite tests of the
+top-level harness on many seeds, outside CI. It builds the harness under
+Verilator into a folder of its own (``build/regress-obj``), runs every test on
+every seed ``JOBS`` at a time with a limit of ``REGRESS_TIMEOUT`` (3,600)
+seconds each, and ends with a count of passed and failed runs. A run passes
+only with exit status 0, a ``TEST PASSED`` line and no ``TEST FAILED``.
+``REGRESS_TESTS`` and ``REGRESS_SEEDS`` choose the tests and seeds::
+
+    make regress JOBS=8
+    make regress REGRESS_TESTS=top_ecc_random REGRESS_SEEDS="101 102"
+
+The seeds are 101 to 150, none of which CI runs. ``top_random`` issues 50,000
+operations over 40 sets (``+operations=50000 +sets=40``), against 4,000 over
+10 in ``make test``, and ``top_ecc_random`` issues 20,000 over 48 sets, both
+with hostile messages at 1%. The mode, reset and six suite tests run at their
+own length. The regression was run once on the RTL of this release, by
+``dv/scripts/regress`` on the harness that ``make regress`` builds, in three
+parts side by side (``top_random``, then the mode, reset and suite tests, then
+``top_ecc_random``), with 3 to 5 runs at a time.
+
+================== ====== ====== ====== =============================================
+Test               Runs   Passed Failed First error of each failed run
+================== ====== ====== ====== =============================================
+top_random         50     37     13     an acknowledgement accepted 512 to 545
+                                        cycles after its grant
+top_modes          50     50     0
+top_reset          50     50     0
+top_suite_r1       50     50     0
+top_suite_r2       50     50     0
+top_suite_r4       50     50     0
+top_suite_r16      50     48     2      an acknowledgement accepted 513 and 514
+                                        cycles after its grant
+top_suite_hash     50     50     0
+top_suite_nolazy   50     50     0
+top_ecc_random     50     12     38     25 an acknowledgement accepted up to 633
+                                        cycles after its snoop or grant, 13 the
+                                        count of recoveries answered by every core
+                                        differs from the lost bodies seen
+================== ====== ====== ====== =============================================
+
+An earlier run of ``top_ecc_random`` found two faults, both fixed (design
+review, "Long random regression"). One was a region recovery that took a
+block from a sharer that a block entry still named, so an Upgrade got GrantM
+without data. It is now covered by ``ecc_region_tracked`` in
+``top_ecc_recovery``.
+
+The acknowledgement delays break the bound that screening relies on
+(interface specification, "Tracker id and generation"). In the runs read,
+the CompAck of a slow core (one whose messages to the home are delayed 60
+cycles) was taken on response in 529 cycles after its ReadSend left, so the
+time was spent outside the slice, and the harness does not keep its LLC,
+mesh and cache delays within the bound at these lengths. Whether the slice
+also holds response in for long behind Writes under many recoveries has not
+been measured. The mismatch of recovery counts in ``top_ecc_random`` has not
+been diagnosed: the harness's recovery watch was corrected once for trackers
+and generations that recur in long runs, and one seed (103) still fails on it
+with 69 recoveries seen against 71. Both are listed in the README's known
+issues.
+
 Formal proofs
 -------------
 

@@ -94,8 +94,10 @@ and undriven or multiply driven nets), every unit and top-level test under the
 simulator and Verilator, line and branch coverage (doc/coverage.rst), the
 SymbiYosys proofs of the tracker unit and the planted faults of the mutant
 table. `.ci/run` installs what is missing and
-calls it. `make help` lists the other targets: `model` (Murphi), `synth` and
-`gls` (gate-level tests of the synthesized netlist, doc/verification.rst).
+calls it. `make help` lists the other targets: `model` (Murphi), `synth`,
+`pnr` (layout at the layout size and equivalence of the routed netlist),
+`gls` (gate-level tests of the synthesized netlist) and `regress` (the long
+random regression, doc/verification.rst).
 
 Lint and elab run at the full size and at the reduced proof and layout sizes
 of `rtl/sizes.mk`. `SIZE=proof` or `SIZE=layout` selects a reduced build for
@@ -129,6 +131,8 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | layout at the layout size, routing | every net routed, no router DRC violation | 247,837 of 247,837 nets, 0 violations | `make pnr` |
 | layout at the layout size, size | about 40,000 cells | 166,216 cells after synthesis, 240,333 after layout, 64 macros, die 639.6 um square | `make pnr` |
 | routed netlist equal to the RTL of its size | proved | proved (exit 0) in 621 s | `make pnr` |
+| no two trackers hold one block, each acknowledgement count reaches zero once | proved | proved by k-induction at the proof size; bounded at full size (13 and 12 cycles) | `make formal-ci` |
+| long random regression, 50 seeds each | passes | 447 of 500 runs passed; every failure is listed below | `make regress` |
 | synthesized netlist, one top-level test | passes | top_directed passes under the simulator, equal to the RTL at every port | `make gls` |
 | synthesized netlist from X, control outputs after reset | known | 0 or 1 in every cycle of 800 after reset, four-state simulator run | `make gls` |
 
@@ -173,6 +177,18 @@ and tools/README.rst names the tools that run each step.
 - A lookup that invalidates a lost key and recovers a lost body in one
   decision logs only the lost key, so the address of that recovery is in no
   error-log record.
+- In `make regress`, 15 of 350 runs of `top_random` and the suites and 25 of
+  50 runs of `top_ecc_random` fail because an acknowledgement is taken more
+  than 511 cycles after its snoop or grant (up to 545 cycles, and 633 with
+  many recoveries). In the runs read, the delay was spent in the harness's
+  LLC, mesh and slow cores, which do not keep within the bound at these
+  lengths. Whether the slice's response in adds to it under many recoveries
+  has not been measured.
+- In `make regress`, 13 of 50 runs of `top_ecc_random` end with a count of
+  recoveries answered by every core that differs from the lost bodies seen
+  (69 against 71 in seed 103). The run drains, so no tracker is left waiting,
+  but the cause, in the harness's recovery watch or in the slice, has not been
+  found.
 - The harness answers requests that a new mapping sends to another home from a
   stand-in home that serves them from memory, so coherence at other homes is
   not modelled.
