@@ -1030,6 +1030,10 @@ invariants and the data check show that core 1 no longer holds it.
 
 The ECC tests do not cover the following.
 
+* A recovery BackInv that finds a stale copy in the owner's writeback
+  buffer. ``ecc_putm_recovery`` was written for it, but its block has a
+  block entry of its own and is now left out of the recovery mask, so the
+  BackInv no longer names it.
 * A single-phase grant, such as the extension in ``ecc_grant_in_flight``, is
   acknowledged within 511 cycles of its grant, so its CompAck always comes
   before the 512-cycle hold of a recovery decided after it. That case alone

@@ -201,6 +201,8 @@ and tools/README.rst names the tools that run each step.
   gave only 164,068 cells (doc/timing.rst, "Layout").
 - The layout figures come from a run whose steps were started one by one on the
   netlist of `make pnr-synth`, not from one `make pnr` call, and from the RTL
-  before the ECC log addresses, the answers judged at arrival and a change to
-  `bzd_lookup_decide` were merged.
-  The layout has not been run on the later RTL.
+  before the ECC log addresses, the answers judged at arrival, the reduced
+  recovery mask and a change to `bzd_lookup_decide` were merged. The layout
+  and its equivalence check have not been run on the RTL of this release.
+- The speed-build figures in doc/timing.rst come from the RTL before the
+  reduced recovery mask.
