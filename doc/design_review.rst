@@ -750,8 +750,9 @@ default length. Two faults were found, and both are fixed.
        against which the InvAcks are screened. The lock still covers the
        region.
      - ``top_ecc_random`` (seeds 101, 103 and 105), lookup checker (the mask
-       rebuilt block by block from the other entries' addresses); a directed
-       top-level case is not written yet
+       rebuilt block by block from the other entries' addresses),
+       ``ecc_region_tracked`` in ``top_ecc_recovery`` (a block entry of the
+       region, another owner's region entry, and one with lost keys)
    * - L2
      - The eviction checker's fold-candidate assertion failed on a lookup
        of a set holding an EM block entry with a lost body. S3 marks fold
