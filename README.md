@@ -171,9 +171,12 @@ and tools/README.rst names the tools that run each step.
 - A word with a hard fault in its key copies keeps its set from flushing that
   way, so lost keys can outlast a mode change. Several lost keys in one set are
   invalidated one per lookup, and each lookup counts them again.
-- A hostile core that answers a recovery BackInv can write any block of the
-  recovered region to the LLC, and the specification gives no bound for many
-  overlapping recoveries within the storm bound of 4,000 cycles.
+- A recovery accepts WbData for any block of its region, where the
+  specification accepts it only for the blocks of the mask. A legal core
+  writes back only blocks of the mask, but a hostile core that answers a
+  recovery BackInv can write any block of the recovered region to the LLC,
+  including one that another entry tracks. The specification gives no bound
+  for many overlapping recoveries within the storm bound of 4,000 cycles.
 - A lookup that invalidates a lost key and recovers a lost body in one
   decision logs only the lost key, so the address of that recovery is in no
   error-log record.
