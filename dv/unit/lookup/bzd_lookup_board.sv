@@ -720,9 +720,22 @@ package bzd_lookup_board_pkg;
         bzd_trk_alloc_t a = s.alloc_data[0];
         bit [GROUP_BLOCKS-1:0] mask = e.region ? bzd_region_mask(e.base, rlog) :
             GROUP_BLOCKS'(1) << e.base[3:0];
+        bit [GROUP_BLOCKS-1:0] sent_mask = mask;
         bit [NUM_WAYS-1:0] changed = first | key_first;
         recovery_t r;
         int index = dir.find_entry(set, e);
+
+        // Leave out of a region recovery's BackInvs every block that another trusted entry of
+        // the set tracks: a block entry of the region, or a present block of another owner's
+        // region entry of it. A way with a lost key or body leaves nothing out.
+        if (e.region)
+          for (int w = 0; w < NUM_WAYS; w++)
+          if (w != way && !bodies[w] && !keys[w] && shadow[set][w].key.valid) begin
+            ref_entry_t o = from_array(shadow[set][w], SET_W'(set), home, rlog, hash);
+            if (!o.region && stub.same_region(o.base, e.base, rlog))
+              sent_mask[o.base[3:0]] = 1'b0;
+            if (o.region && o.base == e.base) sent_mask &= ~o.presence;
+          end
         stat_recover++;
         if (key_way >= 0) stat_uncontained++;
         check(t.recover && t.uncontained == (key_way >= 0) && s.alloc_valid[0] &&
@@ -734,11 +747,11 @@ package bzd_lookup_board_pkg;
         check(a.kind == TRK_RECOVER && a.addr == e.base && a.region_lock == e.region &&
               a.rlog == rlog && a.set == SET_W'(set) && a.way_mask == '0 && a.requester == '0 &&
               a.follow == FOLLOW_NONE && !a.expect_compack && a.pending_cores == '1 &&
-              a.pending_blocks == '0 && int'(a.count) == NUM_CORES, $sformatf(
-              "%s: recovery tracker kind %0d addr %h region %0d rlog %0d set %0d ways %h requester %0d follow %0d compack %0d pending %h blocks %h count %0d, expected addr %h region %0d",
+              a.pending_blocks == sent_mask && int'(a.count) == NUM_CORES, $sformatf(
+              "%s: recovery tracker kind %0d addr %h region %0d rlog %0d set %0d ways %h requester %0d follow %0d compack %0d pending %h blocks %h count %0d, expected addr %h region %0d blocks %h",
               what, a.kind, a.addr, a.region_lock, a.rlog, a.set, a.way_mask, a.requester,
               a.follow, a.expect_compack, a.pending_cores, a.pending_blocks, a.count, e.base,
-              e.region));
+              e.region, sent_mask));
         d.recover = 1;
         d.uncontained = key_way >= 0;
         d.victim = e.base;
@@ -747,7 +760,7 @@ package bzd_lookup_board_pkg;
         r.tid = int'(s.alloc_tid[0]);
         r.gen = s.alloc_gen[0];
         r.addr = e.base;
-        r.mask = mask;
+        r.mask = sent_mask;
         r.pending = '1;
         recoveries.push_back(r);
 
