@@ -167,6 +167,17 @@ then added ``m36``, a control row of the register block.
 the first logged error. ``top_random`` kills it under the simulator with the
 register block checker's ``a_overflow_count`` assertion.
 
+The recovery screen now compares a recovery's InvAck mask with the mask that
+the recovery was allocated with, so the line of ``m20`` (which swapped the
+region and block masks of that compare) is gone, and the row left the table.
+``dv/mutants/draw --seed brazos-dir-mutants-4 --fill 30`` then added ``m37``,
+which sets the block-lock hit of the tracker search where it is cleared. That
+line is the register's reset value, and the register is loaded again in the
+first cycle after reset, before any lookup reaches S3. In a first run ``m37``
+survived the three ``tracker_unit`` seeds under the simulator, so it is listed
+in dv/known_issues.txt. Both waivers are taken, and no equivalence proof of it
+has been run.
+
 The table
 ---------
 
@@ -364,7 +375,7 @@ m16    lookup    datapath  const-flip    killed           lookup_unit
 m17    tracker   datapath  next-enum     killed           tracker_unit
 m18    tracker   datapath  const-flip    waived           none
 m19    tracker   control   const-flip    killed           tracker_unit
-m20    tracker   datapath  swap-arms     killed           tracker_unit
+m20    tracker   datapath  swap-arms     removed          line gone
 m21    tracker   control   const-flip    killed           tracker_fields
 m22    tracker   control   or-to-and     killed           tracker_unit
 m23    protocol  control   const-flip    waived           none
@@ -381,6 +392,7 @@ m33    lookup    control   invert-if     killed           lookup_unit
 m34    evict     datapath  off-by-one    killed           top_races16
 m35    csr       datapath  invert-if     killed           top_errors
 m36    csr       control   const-flip    killed           top_random
+m37    tracker   datapath  const-flip    survived (sim)   none
 =====  ========  ========  ============  ===============  =======================
 
 The table was run once more on the sources of commit ``249bbb6``, after later
