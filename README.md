@@ -156,6 +156,10 @@ and tools/README.rst names the tools that run each step.
 
 ## Known issues
 
+- The mutant `m37`, drawn when the line of `m20` went away, survives: it
+  changes only the reset value of a register of the tracker search that is
+  loaded again before any lookup reads it. No equivalence proof has been run,
+  and both waivers of the mutant table are taken (doc/mutants.rst).
 - A Put waits behind a GetS, GetM or Upgrade that request in holds for a
   tracker credit, so its first flit can come later than 8 cycles while every
   tracker is in use (design review C7).
