@@ -96,22 +96,20 @@ measured with the default list, after the exclusions, with ``make coverage``.
 Unit      Lines             Line %  Branches          Branch %
 ========  ================  ======  ================  ========
 lib       41 of 41          100.0   22 of 22          100.0
-dirarray  220 of 220        100.0   71 of 71          100.0
-lookup    527 of 534        98.7    204 of 206        99.0
-tracker   292 of 292        100.0   138 of 138        100.0
-ingress   159 of 159        100.0   74 of 75          98.7
+dirarray  235 of 235        100.0   78 of 78          100.0
+lookup    529 of 529        100.0   210 of 210        100.0
+tracker   293 of 293        100.0   140 of 140        100.0
+ingress   195 of 198        98.5    95 of 97          97.9
 protocol  207 of 209        99.0    116 of 117        99.1
-evict     213 of 213        100.0   71 of 72          98.6
-csr       165 of 165        100.0   88 of 90          97.8
-total     1,824 of 1,833    99.5    784 of 791        99.1
+evict     215 of 215        100.0   71 of 72          98.6
+csr       167 of 167        100.0   88 of 90          97.8
+total     1,882 of 1,887    99.7    820 of 826        99.3
 ========  ================  ======  ================  ========
 
-The lines of the lookup that no run of the list reaches (``bzd_lookup_decide.sv``)
-are the park of a request on the recovery that its own lookup starts for the
-entry of its block, and the recovery that finds no spare tracker. Both are
-cases of ``lookup_recover``, a unit test outside the list, whose coverage was
-not measured. No top-level ECC run of the list started a recovery from the
-lookup of a block of the lost entry.
+These figures come from the coverage stage of a clean ``.ci/run``. The lines
+that no run of the list reaches are three lines of the message framer
+(``bzd_ingress_framer.sv``, lines 148 to 150) and two of the decision table
+(``bzd_proto_decide.sv``, lines 97 and 98).
 
 The packages, the interfaces, ``bzd_tracker`` and ``bzd_top`` hold only
 declarations and wiring, so they have no points.

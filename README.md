@@ -120,7 +120,7 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | storm, worst request completion | 4,000 cycles with acks within 200 | 551 cycles (one set), 615 cycles (one bank, retry queue full), PACE 8 | `make test-top_storm` |
 | compression, region size 8, 32,768 private blocks | no directory-induced invalidation | 0 | `make test-top_compress` |
 | compression, block-only mode, same trace | some | 16,384 | `make test-top_compress` |
-| line and branch coverage of the RTL | 90% each | 99.5% of lines, 99.1% of branches (doc/coverage.rst) | `make coverage` |
+| line and branch coverage of the RTL | 90% each | 99.7% of lines, 99.3% of branches (doc/coverage.rst) | `make coverage` |
 | longest acknowledgement delay in any test | 511 cycles (specification) | 507 cycles | `make test` |
 | clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, setup slack +22 ps by the layout estimate, hold +15.3 ps at the fast corner | `make synth` |
 | size | | 455,740 cells, 241,662 um2, 74,438 flip-flops, 64 + 2 macros | `make synth` |
