@@ -124,11 +124,28 @@ same cache, all 13 of its compiler calls were cache hits.
 Stage times
 ^^^^^^^^^^^
 
-The last CI run with the stages one after another took 2,568 seconds on 8
-cores. Its lookup testbench build under Verilator took 747 seconds, and
-``formal-ci`` took 554 seconds. The times of the stages side by side have
-not been measured yet. The stage table of the first clean ``.ci/run`` gives
-them.
+A clean ``.ci/run`` (a fresh clone, an empty home folder and an empty
+compiler cache, on 8 cores) took 1,755 seconds, of which ``make ci`` took
+1,754. Its stage table was:
+
+============  ======  =====  =====  =======
+Stage         Result  Start  End    Seconds
+============  ======  =====  =====  =======
+lint          PASS    0      47     47
+elab          PASS    0      3      3
+test          PASS    0      856    856
+coverage      PASS    0      451    451
+formal-ci     PASS    0      1,104  1,104
+mutants-ci    PASS    856    1,754  898
+============  ======  =====  =====  =======
+
+``make test`` gave 132 passed and 0 failed, ``formal-ci`` passed every proof
+and caught every planted fault with three runs at a time, and ``mutants-ci``
+killed 27 rows, skipped the two waived ones and reported ``m37`` as its
+listed known issue. The longest mutant row was ``m37`` (873 seconds), whose
+tracker testbench Verilator build runs on one job. The same CI with the
+stages one after another had taken 2,568 seconds before the compiler cache,
+the lookup testbench rework and the side-by-side stages.
 
 Verilator build of the lookup testbench
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

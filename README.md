@@ -132,6 +132,7 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | layout at the layout size, size | about 40,000 cells | 166,216 cells after synthesis, 240,333 after layout, 64 macros, die 639.6 um square | `make pnr` |
 | routed netlist equal to the RTL of its size | proved | proved (exit 0) in 621 s | `make pnr` |
 | no two trackers hold one block, each acknowledgement count reaches zero once | proved | proved by k-induction at the proof size; bounded at full size (13 and 12 cycles) | `make formal-ci` |
+| clean `.ci/run` on 8 cores | 30 minutes | 29 min 15 s (lint, elab, test, coverage, proofs and mutants) | `.ci/run` |
 | long random regression, 50 seeds each | passes | 447 of 500 runs passed; every failure is listed below | `make regress` |
 | synthesized netlist, one top-level test | passes | top_directed passes under the simulator, equal to the RTL at every port | `make gls` |
 | synthesized netlist from X, control outputs after reset | known | 0 or 1 in every cycle of 800 after reset, four-state simulator run | `make gls` |
