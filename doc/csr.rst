@@ -76,11 +76,15 @@ Error log
 Each unit can send one log record per cycle, and the block adds its own for
 refused mode writes. The array sends the ECC records, with the address that
 the lookup rebuilds in the same cycle, and every other unit sends way 0 and
-region flag 0. Records are registered on arrival and logged one cycle
-later. The log keeps the first record after it was cleared. When several
-records arrive in one cycle and the log is empty, the first of them in this
-order is kept: ingress, array, lookup, tracker, protocol, evict, register
-block. Every record counts in ERR_COUNT, including the one that is kept, and
+region flag 0. Beside a lost key record, the array flags a second error when
+the lookup also read a lost body, and the block logs it as a lost body record
+with way 0 and address 0 that arrives with the array's own. Records are
+registered on arrival and logged one cycle later. The log keeps the first
+record after it was cleared. When several records arrive in one cycle and the
+log is empty, the first of them in this order is kept: ingress, array, lookup,
+tracker, protocol, evict, register block, the array's second error. The
+second error is never kept, because the array's own record always comes
+with it. Every record counts in ERR_COUNT, including the one that is kept, and
 ERR_COUNT saturates at 0xFFFFFFFF. The overflow bit is set as soon as the log
 has counted more than one record.
 

@@ -696,12 +696,18 @@ way chosen as follows:
 
 Ways are judged as the lookup reads them, so a way that one of the two lookups
 of the set issued just before it rewrites is named again, as it is counted
-again. Note that a lookup that invalidates a lost key and recovers a lost body
-in the same decision logs only the lost key, so the address of that recovery
-is in no record. A corrected error in an invalid way is logged with region
-flag 0 and the address that its stored tag gives, which names no tracked
-block. Writing 1 to ERR_INFO bit 0 clears the way and the region flag with the
-rest of the record.
+again. A corrected error in an invalid way is logged with region flag 0 and the
+address that its stored tag gives, which names no tracked block.
+
+A lookup that reads both a lost key and a lost body logs two errors, and only
+the lost key has a record. The lookup adds 2 to ERR_COUNT and sets the overflow bit,
+as two errors logged one after the other would, and both errors set IRQ_STATUS
+bit 3 (uncorrectable). When the log was empty, the lost key's record becomes
+the first record. The address of the lost body, which the lookup recovers, is
+in no record.
+
+Writing 1 to ERR_INFO bit 0 clears the way and the region flag with the rest
+of the record.
 
 Modes
 -----

@@ -363,7 +363,10 @@ one set taken lowest first at gaps 1 and 2, a recovery with no spare tracker,
 a lost key with a hard fault and a corrected way beside it, a way locked by a
 tracker, and a PutM or GetS one to four cycles behind a recovery. Its own
 testbench ties the recovery hold low, so the hold is tested in
-``tracker_unit`` and at the top level.
+``tracker_unit`` and at the top level. The testbench counts the lookups that
+read a lost key and a lost body in one set, and at the end of the part the
+array must have flagged a second error with exactly that many lost key
+records and with no other record.
 
 The rates below were measured on the simulator with seed 1.
 

@@ -18,7 +18,7 @@ module bzd_csr
 );
 
   localparam int unsigned NUM_UNITS = 6;
-  localparam int unsigned NUM_LOGGERS = NUM_UNITS + 1;
+  localparam int unsigned NUM_LOGGERS = NUM_UNITS + 2;
   localparam int unsigned IRQ_W = 5;
   localparam int unsigned COUNTER_INDEX_W = $clog2(NUM_COUNTERS);
   localparam logic [IRQ_W-1:0] IRQ_EN_RESET = 5'h1D;
@@ -244,6 +244,7 @@ module bzd_csr
   assign log_valid[4] = ev_protocol.log_valid;
   assign log_valid[5] = ev_evict.log_valid;
   assign log_valid[6] = refused;
+  assign log_valid[7] = ev_array.log_second;
 
   assign log_record[0] = ev_ingress.log;
   assign log_record[1] = ev_array.log;
@@ -252,6 +253,10 @@ module bzd_csr
   assign log_record[4] = ev_protocol.log;
   assign log_record[5] = ev_evict.log;
   assign log_record[6] = '{etype: ELOG_REFUSED, default: '0};
+
+  // Place the array's second error last. It arrives only with the array's own record, which is
+  // therefore kept ahead of it, so its record needs no more than the type for the class bits.
+  assign log_record[7] = '{etype: ELOG_UE_BODY, default: '0};
 
   bzd_csr_count #(
       .NUM_SOURCES(NUM_UNITS)

@@ -77,6 +77,7 @@ module bzd_dirarray
   logic                          event_corrected;
   logic                          event_uncorrectable;
   logic                          event_log;
+  logic                          event_second;
   logic          [          3:0] event_type;
   logic          [    WAY_W-1:0] event_way;
   bzd_key_t                      event_key;
@@ -265,11 +266,17 @@ module bzd_dirarray
       event_corrected     <= 1'b0;
       event_uncorrectable <= 1'b0;
       event_log           <= 1'b0;
+      event_second        <= 1'b0;
       event_type          <= ELOG_NONE;
     end else begin
       event_corrected     <= s3_valid && (way_corrected != '0);
       event_uncorrectable <= s3_valid && ((way_ue_body | way_ue_key) != '0);
       event_log           <= s3_valid && ((way_corrected | way_ue_body | way_ue_key) != '0);
+
+      // Log a lost body beside a lost key as a second error. Its own record is dropped, since
+      // the record names a single way and the lost key must stay first.
+      event_second        <= s3_valid && (way_ue_key != '0) && (way_ue_body != '0);
+
       if (way_ue_key != '0) event_type <= ELOG_UE_KEY;
       else if (way_ue_body != '0) event_type <= ELOG_UE_BODY;
       else event_type <= ELOG_CORRECTED;
@@ -292,6 +299,7 @@ module bzd_dirarray
     ev.ev.corrected     = 2'(event_corrected);
     ev.ev.uncorrectable = 2'(event_uncorrectable);
     ev.log_valid        = event_log;
+    ev.log_second       = event_second;
     ev.log.etype        = event_type;
     ev.log.source       = '0;
     ev.log.way          = event_way;

@@ -26,6 +26,7 @@ module bzd_dirarray_chk
     input logic       [   PLRU_W-1:0] s3_plru,
     input logic                       log_valid,
     input bzd_elog_t                  log,
+    input logic                       log_second,
     // Internal
     input logic                       walk_active,
     input logic       [NUM_BANKS-1:0] read_bank,
@@ -58,6 +59,7 @@ module bzd_dirarray_chk
   logic       [    SET_W-1:0] s4_set;
   logic       [          1:0] log_code;
   logic                       log_way_ok;
+  logic                       body_beside_key;
 
   assign wr_go = wr_valid && wr_mask != '0;
 
@@ -200,7 +202,9 @@ module bzd_dirarray_chk
       default: log_code = ECC_CORR;
     endcase
     log_way_ok = past_ecc[log.way] == log_code;
+    body_beside_key = 1'b0;
     for (int way = 0; way < NUM_WAYS; way++) begin
+      if (log_code == ECC_UE_KEY && past_ecc[way] == ECC_UE_BODY) body_beside_key = 1'b1;
       if (WAY_W'(way) < log.way && past_ecc[way] == log_code) log_way_ok = 1'b0;
       if (log_code != ECC_UE_KEY && past_ecc[way] == ECC_UE_KEY) log_way_ok = 1'b0;
       if (log_code == ECC_CORR && past_ecc[way] == ECC_UE_BODY) log_way_ok = 1'b0;
@@ -216,8 +220,15 @@ module bzd_dirarray_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       log_valid && log.etype == ELOG_UE_KEY |-> !log.region && log.addr == BADDR_W'(s4_set));
 
+  // A lost body read beside a lost key is flagged as a second error
+  a_log_second :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_second == (log_valid && body_beside_key));
+
   c_log_region_entry :
   cover property (@(posedge clk) disable iff (!rst_n) log_valid && log.region);
+  c_log_second :
+  cover property (@(posedge clk) disable iff (!rst_n) log_second);
 
   c_patch_from_drain :
   cover property (@(posedge clk) disable iff (!rst_n) drain_in_s2);
@@ -254,6 +265,7 @@ bind bzd_dirarray bzd_dirarray_chk u_bzd_dirarray_chk (
     .s3_plru      (arr.s3_plru),
     .log_valid    (ev.log_valid),
     .log          (ev.log),
+    .log_second   (ev.log_second),
     .walk_active  (walk_active),
     .read_bank    (read_bank),
     .way_wr_en    (way_wr_en),

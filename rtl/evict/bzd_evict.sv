@@ -290,5 +290,6 @@ module bzd_evict
   assign ev.ev = '0;
   assign ev.log_valid = 1'b0;
   assign ev.log = '0;
+  assign ev.log_second = 1'b0;
 
 endmodule

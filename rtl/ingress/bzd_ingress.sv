@@ -181,6 +181,7 @@ module bzd_ingress
 
   assign ev.log_valid = req_log_valid || rsp_log_valid;
   assign ev.log = req_log_taken ? req_log : rsp_log;
+  assign ev.log_second = 1'b0;
   assign ev.ev = events;
 
 endmodule

@@ -342,6 +342,9 @@ module bzd_lookup
       .bcast_locks(bcast_locks)
   );
 
+  // Log one error per record
+  assign ev.log_second = 1'b0;
+
   // Name the entry of the array's ECC record in its S4 cycle, by set alone when its key is lost
   assign log_entry_addr = lkp_entry_addr(
       arr.log_region, arr.log_tag, s4.key.set, home_id, ctl.rlog, ctl.hash

@@ -315,5 +315,6 @@ module bzd_protocol
 
   assign ev.log_valid = 1'b0;
   assign ev.log = '0;
+  assign ev.log_second = 1'b0;
 
 endmodule

@@ -267,6 +267,9 @@ module bzd_tracker
       .hold          (rcv.hold)
   );
 
+  // Log one error per record
+  assign ev.log_second = 1'b0;
+
   // Report idle for the drain
   assign ctl.idle = (free_count == TRK_CNT_W'(NUM_TRACKERS)) && rq_empty;
 

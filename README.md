@@ -183,8 +183,8 @@ and tools/README.rst names the tools that run each step.
   including one that another entry tracks. The specification gives no bound
   for many overlapping recoveries within the storm bound of 4,000 cycles.
 - A lookup that invalidates a lost key and recovers a lost body in one
-  decision logs only the lost key, so the address of that recovery is in no
-  error-log record.
+  decision counts both errors in the error log but keeps only the lost key's
+  record, so the address of that recovery is in no error-log record.
 - In `make regress`, 15 of 350 runs of `top_random` and the suites and 25 of
   50 runs of `top_ecc_random` fail because an acknowledgement is taken more
   than 511 cycles after its snoop or grant (up to 545 cycles, and 633 with
