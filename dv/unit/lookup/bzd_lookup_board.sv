@@ -110,6 +110,7 @@ package bzd_lookup_board_pkg;
     bzd_events_t ev_array;
     bit array_log_valid;
     bzd_elog_t array_log;
+    bit array_log_second;
     bzd_events_t ev_evict;
     bit evict_log_valid;
     bit flush_issue;
@@ -180,10 +181,13 @@ package bzd_lookup_board_pkg;
     int stat_flush_evict;
     int stat_flush_steps;
     int expected_uncorrectable;
+    int expected_second;
     int cleared_set[2];
     bit [NUM_WAYS-1:0] cleared_ways[2];
+    bit [NUM_WAYS-1:0] cleared_keys[2];
     int cleared_now_set;
     bit [NUM_WAYS-1:0] cleared_now;
+    bit [NUM_WAYS-1:0] cleared_now_keys;
 
     // ECC errors placed by the testbench, by set and way, and the array's records that named them
     ecc_mark_t ecc_marks[int][int];
@@ -215,10 +219,13 @@ package bzd_lookup_board_pkg;
       stat_flush_evict = 0;
       stat_flush_steps = 0;
       expected_uncorrectable = 0;
+      expected_second = 0;
       cleared_set = '{-1, -1};
       cleared_ways = '{'0, '0};
+      cleared_keys = '{'0, '0};
       cleared_now_set = -1;
       cleared_now = '0;
+      cleared_now_keys = '0;
       min_wb_free = WB_DEPTH;
       write_hold_cycles = 0;
       expected_corrected = 0;
@@ -387,14 +394,17 @@ package bzd_lookup_board_pkg;
       // Check the S5 lookup, then the paced BackInvs and events
       cleared_now_set = -1;
       cleared_now = '0;
+      cleared_now_keys = '0;
       check_s5(s, retiring);
       check_pace(s);
       count_events(s);
       spare_before = spare;
       cleared_set[1] = cleared_set[0];
       cleared_ways[1] = cleared_ways[0];
+      cleared_keys[1] = cleared_keys[0];
       cleared_set[0] = cleared_now_set;
       cleared_ways[0] = cleared_now;
+      cleared_keys[0] = cleared_now_keys;
 
       // Advance the tracker stand-in
       for (int slot = 0; slot < 2; slot++) begin
@@ -780,6 +790,7 @@ package bzd_lookup_board_pkg;
         if (key_way >= 0) lost_key[set][key_way] = 1'b0;
         cleared_now_set = set;
         cleared_now = changed;
+        cleared_now_keys = key_first;
         if (index >= 0) dir.remove(set, index);
         if (key_way >= 0) check_scrub_only(s, set, changed, what, 0);
         else check_scrub_only(s, set, changed, what, 1);
@@ -814,6 +825,7 @@ package bzd_lookup_board_pkg;
       lost_key[set][way] = 1'b0;
       cleared_now_set = set;
       cleared_now = first;
+      cleared_now_keys = first;
       return way;
     endfunction
 
@@ -939,12 +951,18 @@ package bzd_lookup_board_pkg;
       d.lost_way = -1;
       d.recover_tid = -1;
 
-      // The array counts the ways that the records of the two lookups ahead still rewrite
+      // The array counts the ways that the records of the two lookups ahead still rewrite. A way
+      // with a lost key reads as a lost key whatever its body holds.
       begin
         bit [NUM_WAYS-1:0] seen = lost_ways(set);
+        bit [NUM_WAYS-1:0] keys_seen = lost_key.exists(set) ? lost_key[set] : '0;
         for (int ahead = 0; ahead < 2; ahead++)
-        if (cleared_set[ahead] == set) seen |= cleared_ways[ahead];
+        if (cleared_set[ahead] == set) begin
+          seen |= cleared_ways[ahead];
+          keys_seen |= cleared_keys[ahead];
+        end
         if (seen != '0) expected_uncorrectable++;
+        if (keys_seen != '0 && (seen & ~keys_seen) != '0) expected_second++;
       end
 
       // A lost body is recovered before anything else
@@ -1356,6 +1374,10 @@ package bzd_lookup_board_pkg;
       int way = int'(r.way);
       ecc_mark_t m;
       bit ok;
+      if (s.array_log_second)
+        check(s.array_log_valid && r.etype == ELOG_UE_KEY, $sformatf(
+              "second error flagged with record valid %0d type %0d, expected a lost key record",
+              s.array_log_valid, r.etype));
       if (!s.array_log_valid) return;
       ecc_records++;
       foreach (issued[k]) if (issued[k].cycle == cycle - 3) set = int'(issued[k].set);
@@ -1400,6 +1422,7 @@ package bzd_lookup_board_pkg;
       ev_totals["corrected"] += int'(s.ev_array.corrected);
       ev_totals["uncorrectable"] += int'(s.ev_array.uncorrectable);
       ev_totals["array_log"] += int'(s.array_log_valid);
+      ev_totals["array_second"] += int'(s.array_log_second);
       ev_totals["evict"] += int'(s.ev_evict.lookup) + int'(s.ev_evict.merge) + int'(s.ev_evict.dir_inv) +
                           int'(s.evict_log_valid);
       if (s.lookup_log_valid) begin
@@ -1520,9 +1543,12 @@ package bzd_lookup_board_pkg;
             $sformatf(
             "the array logs %0d records for %0d corrected and %0d uncorrectable lookups",
             ev_totals["array_log"], ev_totals["corrected"], ev_totals["uncorrectable"]));
+      check(ev_totals["array_second"] == expected_second, $sformatf(
+            "the array flags %0d lost key records as a second error, expected %0d for lookups that read a lost key and a lost body",
+            ev_totals["array_second"], expected_second));
       check(ev_totals["evict"] == 0, "the eviction unit counts events");
-      $display("ECC records: %0d checked, %0d corrections or lost bodies in a way with no valid entry (address not checked)",
-               ecc_records, ecc_records_unnamed);
+      $display("ECC records: %0d checked, %0d corrections or lost bodies in a way with no valid entry (address not checked), %0d with a second error",
+               ecc_records, ecc_records_unnamed, ev_totals["array_second"]);
       $display(
           "parks by wait kind: tracker %0d, set %0d, free %0d, none %0d; full-set decisions %0d; paced BackInvs %0d",
           stat_parks_by_kind[WAIT_TRACKER], stat_parks_by_kind[WAIT_SET],

@@ -244,6 +244,7 @@ module tb_bzd_lookup;
       x.ev_array = ev_array.ev;
       x.array_log_valid = ev_array.log_valid;
       x.array_log = ev_array.log;
+      x.array_log_second = ev_array.log_second;
       x.ev_evict = ev_evict.ev;
       x.evict_log_valid = ev_evict.log_valid;
       x.flush_issue = vic.flush_take;
