@@ -1606,7 +1606,11 @@ void body_and_key_together() {
   decide_at(bench, msg, both, at);
   check(bench.failures.empty(), "one lookup recovers the body and invalidates the key");
   check(bench.model.counter(CNT_UNCORR) == 1, "counted once");
-  check(bench.model.error_log().type == LOG_UE_KEY && bench.model.error_log().logged == 1, "logged once as type 12");
+  const ErrorLog& log = bench.model.error_log();
+  check(log.valid && log.type == LOG_UE_KEY && log.way == 3 && !log.region && log.addr == static_cast<Addr>(set),
+        "the lost key is the first record, with its way and set");
+  check(log.overflow && log.logged == 2, "the recovery beside it is a second error, with overflow");
+  check(bench.model.irq_status() == (1u << IRQ_UNCORRECTABLE), "only the uncorrectable class set in IRQ_STATUS");
   auto lost = bench.model.uncontained_blocks();
   check(lost.size() == 1 && lost[0] == y, "the lost key's block is uncontained");
   auto snoops = bench.model.expectations(Port::Snoop);
@@ -1629,6 +1633,79 @@ void body_and_key_together() {
   bench.model.decide(bench.cycle++, bench.decision(msg, HIT_NONE));
   complete(bench, {{9, z}});
   finish("lost body and key in one lookup", bench);
+}
+
+// A region recovery leaves out a block of a block entry S of the region. WbData for that block from a sharer that
+// has its BackInv and has not answered is rejected and not written, and WbData for a block of the mask is written.
+void recovery_writeback_outside_mask() {
+  Bench bench;
+  int set = 46;
+  Addr shared = bench.addr(set, 0x40, 0);
+  Addr dirty = bench.addr(set, 0x40, 1);
+  Addr base = region_base(shared, 3);
+  own(bench, 1, shared, 1);
+  bench.serve(OP_GETM, 1, dirty, 2, HIT_REGION);
+  share(bench, 2, shared, 1);
+  check(state(bench, shared) == "S{1,2}", "block 0 shared by cores 1 and 2, not " + state(bench, shared));
+  check(state(bench, dirty) == "R{1}", "block 1 in core 1's region entry, not " + state(bench, dirty));
+  bench.model.clear_error_log();
+  bench.model.inject(bench.cycle, set, 0, dirty, true, 1, EccFault::Body);
+  bench.cycle += 2;
+
+  Addr z = bench.addr(set, 0x41, 0);
+  Message gets = bench.request(OP_GETS, 9, z, 1);
+  uint16_t mask = region_group_mask(base, 3) & static_cast<uint16_t>(~block_bit(shared));
+  decide_at(bench, gets, recovery(bench, gets, true, base, mask), bench.cycle + 6);
+  check(bench.failures.empty(), "recovery with the block entry's block left out accepted");
+  check(state(bench, shared) == "S{1,2}", "the block entry stays");
+  int tracker = 12;
+  send_recovery(bench, tracker);
+  bench.model.clear_error_log();
+  bench.model.clear_irq_status(~0u);
+  uint32_t rejected = bench.model.counter(CNT_REJECT);
+
+  // Core 2 has its BackInv and owes its InvAck, but block 0 is outside the mask
+  Message hostile;
+  hostile.opcode = OP_WBDATA;
+  hostile.src = 2;
+  hostile.dst = kHome;
+  hostile.tracker = tracker;
+  hostile.gen = bench.gens[tracker];
+  hostile.addr = shared;
+  hostile.has_data = true;
+  hostile.data.fill(0xbadbadbadbadull);
+  check(bench.model.awaits(shared, 2), "core 2 still owes the recovery its InvAck");
+  bench.model.response(bench.cycle++, hostile);
+  check(bench.model.counter(CNT_REJECT) == rejected + 1, "WbData outside the recovery mask rejected");
+  check(bench.count(Port::Llc) == 0, "and not written");
+  const ErrorLog& log = bench.model.error_log();
+  check(log.valid && log.type == LOG_ACK && log.source == 2 && log.addr == shared && log.way == 0 && !log.region &&
+            !log.overflow && log.logged == 1,
+        "logged as type 6 with the sender and the block");
+  check(bench.model.irq_status() == (1u << IRQ_REJECTED), "rejected class set in IRQ_STATUS");
+
+  // Core 1 writes its dirty block back, inside the mask
+  Message legal = hostile;
+  legal.src = 1;
+  legal.addr = dirty;
+  legal.data.fill(0x1111);
+  bench.model.response(bench.cycle++, legal);
+  check(bench.model.counter(CNT_REJECT) == rejected + 1, "WbData inside the mask accepted");
+  auto writes = bench.model.expectations(Port::Llc);
+  check(writes.size() == 1 && writes[0].cmd.op == LLC_WRITE && writes[0].cmd.addr == dirty &&
+            writes[0].cmd.data == legal.data,
+        "and written to the LLC");
+  send_llc(bench);
+  for (int core = 0; core < kCores; ++core) bench.ack_raw(OP_INVACK, core, tracker, bench.gens[tracker], base, mask);
+  check(bench.model.counter(CNT_REJECT) == rejected + 1, "every InvAck echoing the mask accepted");
+  check(state(bench, shared) == "S{1,2}", "the block entry still tracks both sharers");
+
+  // A third core reads block 0 from the LLC, which the rejected WbData never reached
+  redecide(bench, bench.decision(gets, HIT_NONE), bench.cycle + 1);
+  complete(bench, {{9, z}});
+  bench.serve(OP_GETS, 3, shared, 1, HIT_BLOCK);
+  check(state(bench, shared) == "S{1,2,3}", "a third sharer added, not " + state(bench, shared));
+  finish("recovery WbData outside its mask", bench);
 }
 
 // Checks of the model that must fire, and the tracker shortage that excuses a lookup
@@ -2013,6 +2090,7 @@ int main() {
   key_loss_full_set();
   key_loss_takes_the_write_back();
   body_and_key_together();
+  recovery_writeback_outside_mask();
   uncorrectable_negative();
   request_answers_after_snoop();
   recovery_in_flush_walk();
