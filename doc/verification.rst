@@ -909,7 +909,7 @@ the invariants and the data checks from then on, including the cache models'
 checks of the snoops they receive.
 
 The cases below run in two entries. ``top_ecc`` runs ``ecc_single``,
-``ecc_key_copy``, ``ecc_invalid_body`` and ``ecc_log_fields``, and
+``ecc_key_copy``, ``ecc_invalid_body``, ``ecc_log_fields`` and ``ecc_log_both``, and
 ``top_ecc_recovery`` runs the others. Each case starts from reset at region size 8, unless the table
 says otherwise, clears the error log and IRQ_STATUS before it injects, and
 reads CNT_CORR, CNT_UNCORR, CNT_DIRINV, ERR_INFO, ERR_ADDR, ERR_COUNT,
@@ -952,7 +952,8 @@ Case                     Fault                               What must happen
                                                              reads invalid.
 ``ecc_key_lost``         both key copies of one region       One lookup reports the recovery and the lost key
                          entry and the body of another, in   together, and its GetS waits for the recovery and
-                         a set of three                      then gets E. CNT_UNCORR adds at least 1.
+                         a set of three                      then gets E. CNT_UNCORR adds 1, and ERR_COUNT
+                                                             reads 2 with the overflow bit set.
 ``ecc_key_lost``         both key copies of two of three     The flush step that evicts the third entry
                          region entries, before a change     invalidates at least one lost key. What the walk
                          to region size 4                    leaves is invalidated by the first request of the
@@ -1020,6 +1021,26 @@ Case                     Fault                               What must happen
                          dirty, the body of a block entry    region flag and only the set in ERR_ADDR_LO.
                          EM whose owner holds it dirty, both
                          key copies of a region entry
+``ecc_log_both``         the body of the region entry in     One lookup invalidates the key and recovers the
+                         the lowest way of a set of three,   body. The first record is type 12 with the lost
+                         both key copies of the entry in     key's way and the set, although the body's way is
+                         the highest                         lower. The recovery is the second error, so
+                                                             ERR_COUNT reads 2 with the overflow bit set, while
+                                                             CNT_UNCORR adds 1. IRQ_STATUS holds bit 3 alone and
+                                                             ``irq`` is high.
+``ecc_hostile_wbdata``   the body of core 5's region entry   Core 5 holds blocks 0 and 1 (block 1 dirty), and
+                         of two blocks, block 0 shared       the mask leaves block 0 out. Core 6's InvAck is held
+                         with core 6 through a block entry   300 cycles, and as soon as its BackInv has left,
+                         S                                   core 6 sends WbData for block 0 with new data and
+                                                             the recovery's tracker and generation. It must be
+                                                             rejected: CNT_REJECT adds 1, and the log, cleared
+                                                             after the recovery's own type 11 record, holds
+                                                             type 6 with source 6 and block 0, no overflow,
+                                                             ERR_COUNT 1 and IRQ_STATUS bit 0 alone. Core 5's
+                                                             WbData for block 1 is accepted and written. A GetS
+                                                             of block 0 from core 9, sent when the hostile data
+                                                             arrives, waits for the recovery and returns the old
+                                                             data, which the LLC still holds.
 ======================== =================================== ==================================================
 
 Every recovery must send its first BackInv no sooner than 512 cycles after

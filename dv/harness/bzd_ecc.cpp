@@ -134,6 +134,16 @@ void expect_ecc(Env& env, const EccRegisters& before, const EccExpect& want, con
                std::to_string(log.region) + " address " + hex(log.addr));
     }
   }
+  // Every error after the first sets the overflow bit
+  bool overflow = now.info & BZD_ERR_INFO_OVERFLOW_MASK;
+  if (want.logged > 1 && !overflow) {
+    env.fail(std::string(when) + ": ERR_INFO " + hex(now.info) + " lacks the overflow bit after " +
+             std::to_string(want.logged) + " errors");
+  }
+  if (want.logged == 1 && !want.at_least && overflow) {
+    env.fail(std::string(when) + ": ERR_INFO " + hex(now.info) + " sets the overflow bit after one error");
+  }
+
   uint32_t bits = 0;
   if (want.corrected > 0) bits |= BZD_IRQ_CORRECTED_MASK;
   if (want.uncorrectable > 0) bits |= BZD_IRQ_UNCORRECTABLE_MASK;
@@ -582,7 +592,7 @@ bool key_beside_body(uint64_t seed) {
   }
   if (!waited) env.fail("the request of the lookup that recovered was decided in that lookup");
   watch.check(bases[2], region_group_mask(bases[2], 3), 1, what);
-  expect_ecc(env, before, {0, 1, kCores, BZD_ELOG_UE_KEY, 1}, "after the recovery");
+  expect_ecc(env, before, {0, 1, kCores, BZD_ELOG_UE_KEY, 2}, "after the recovery");
   expect_record(env, "after the recovery", BZD_ELOG_UE_KEY, ways[0], false, static_cast<Addr>(set));
   expect_invalidated(env, set, ways[0], lost_key, true, "the lost key after the recovery");
   expect_invalidated(env, set, ways[2], lost_body, true, "the lost body after the recovery");
@@ -590,6 +600,63 @@ bool key_beside_body(uint64_t seed) {
   expect_state(env, 60, bases[0], LineState::M, "owner of an untracked block");
   expect_state(env, 61, bases[1], LineState::M, "owner of the way without an error");
   expect_state(env, 20, waiter, LineState::E, "requester after the recovery");
+  return finish_race(env, Covers(), what);
+}
+
+// A lost key above the lost body of a region entry, met by one lookup. The key's record comes first although its
+// way is higher, and the recovery decided beside it is a second error: ERR_COUNT 2 with the overflow bit.
+
+bool log_both(uint64_t seed) {
+  const char* what = "log of a lost key and a lost body decided by one lookup";
+  std::printf("-- %s\n", what);
+  Env env(race_knobs(), seed, "ecc_log_both");
+  if (!start_race(env)) return false;
+  RecoveryWatch watch(env);
+  int set = 238;
+  struct Placed {
+    int way;
+    Addr base;
+    int owner;
+    bool operator<(const Placed& other) const { return way < other.way; }
+  };
+  std::vector<Placed> entries;
+  for (int owner = 64; owner < 67; ++owner) {
+    Addr base = make_region(env, owner, set, static_cast<uint32_t>(0x33 + owner - 64), 1)[0];
+    entries.push_back({locate(env, set, base, true, owner), base, owner});
+  }
+  std::sort(entries.begin(), entries.end());
+  const Placed& body = entries.front();
+  const Placed& key = entries.back();
+  std::printf("  lost body in way %d (core %d), lost key in way %d (core %d)\n", body.way, body.owner, key.way,
+              key.owner);
+  clear_log(env);
+  EccRegisters before = read_ecc_registers(env);
+  env.inject(set, body.way, EccFault::Body);
+  env.inject(set, key.way, EccFault::Key);
+
+  lookup_elsewhere(env, 22, set, 0x3c);
+  std::printf("  %d lookups with both, %d recoveries, %d lost keys reported\n", watch.both_traces,
+              watch.recover_traces, watch.uncontained_traces);
+  if (watch.both_traces != 1 || watch.recover_traces != 1 || watch.uncontained_traces != 1) {
+    env.fail("expected one lookup to recover the body and invalidate the key together");
+  }
+  watch.check(body.base, region_group_mask(body.base, 3), 1, what);
+
+  // The key's record, the overflow of the second error, and the uncorrectable class alone
+  expect_ecc(env, before, {0, 1, kCores, BZD_ELOG_UE_KEY, 2}, "after the lookup and its recovery");
+  expect_record(env, "after the lookup and its recovery", BZD_ELOG_UE_KEY, key.way, false, static_cast<Addr>(set));
+  EccRegisters now = read_ecc_registers(env);
+  std::printf("  ERR_INFO %s, ERR_COUNT %u, IRQ_STATUS %s, irq %d; expected overflow, 2, %s, 1\n",
+              hex(now.info).c_str(), now.count, hex(now.irq_status).c_str(), now.irq,
+              hex(BZD_IRQ_UNCORRECTABLE_MASK).c_str());
+  if (!(now.info & BZD_ERR_INFO_OVERFLOW_MASK)) env.fail("the recovery beside the lost key did not set the overflow bit");
+  if (now.irq_status != BZD_IRQ_UNCORRECTABLE_MASK || !now.irq) {
+    env.fail("IRQ_STATUS " + hex(now.irq_status) + " and irq " + std::to_string(now.irq) + ", expected " +
+             hex(BZD_IRQ_UNCORRECTABLE_MASK) + " and 1");
+  }
+  expect_given_up(env, body.owner, {body.base}, "owner of the lost body after the recovery");
+  expect_state(env, key.owner, key.base, LineState::M, "owner of the lost key's untracked block");
+  expect_state(env, entries[1].owner, entries[1].base, LineState::M, "owner of the way without an error");
   return finish_race(env, Covers(), what);
 }
 
@@ -1033,6 +1100,149 @@ bool region_tracked(uint64_t seed, int variant) {
   return finish_race(env, Covers(), what);
 }
 
+// A sharer of a block entry S sends WbData with new data for its block while a recovery of the region waits for the
+// sharer's InvAck. The block is outside the recovery's mask, so the WbData must be rejected, and a later GetS from a
+// third core must read the old data from the LLC. The owner's WbData for its dirty block is inside the mask and
+// must still be written.
+
+bool hostile_wbdata(uint64_t seed) {
+  const char* what = "hostile recovery WbData for a block left out of the mask";
+  std::printf("-- %s\n", what);
+  Env env(race_knobs(), seed, "ecc_hostile_wbdata");
+  if (!start_race(env)) return false;
+  RecoveryWatch watch(env);
+  int set = 370;
+  int owner = 5;
+  int sharer = 6;
+  int reader = 9;
+  uint32_t upper = 0x3f;
+  Addr shared = env.address(set, upper, 0);
+  Addr dirty = env.address(set, upper, 1);
+  Addr base = region_base(shared, 3);
+
+  // Take two blocks in the owner's region entry, dirty the second and share the first
+  env.caches[owner]->load(shared);
+  env.drain();
+  env.caches[owner]->store(dirty);
+  env.drain();
+  env.caches[sharer]->load(shared);
+  env.drain();
+  BlockRecord rec = env.model.record(dirty);
+  if (rec.state != DirState::R || rec.owner != owner) env.fail("setup: dirty block is " + rec.str());
+  if (env.model.record(shared).state != DirState::S) env.fail("setup: shared block is " + env.model.record(shared).str());
+  expect_memory(env, shared, "setup");
+  BlockData old_data = env.llc.read(shared);
+  settle(env, set);
+  int way = locate(env, set, base, true, owner);
+  uint16_t mask = region_group_mask(base, 3) & static_cast<uint16_t>(~block_bit(shared));
+  clear_log(env);
+  EccRegisters before = read_ecc_registers(env);
+
+  // Hold the sharer's own answers back, and send the hostile WbData as soon as its BackInv has left
+  env.knobs.extra_to_home[sharer] = kHoldBack;
+  Message hostile;
+  hostile.opcode = OP_WBDATA;
+  hostile.src = sharer;
+  hostile.dst = env.knobs.home_id;
+  hostile.addr = shared;
+  hostile.has_data = true;
+  hostile.data.fill(0xbadda7abadda7aull);
+  uint64_t sent = 0;
+  uint64_t arrived = 0;
+  bool hostile_accepted = false;
+  bool awaited = false;
+  uint64_t legal = 0;
+  bool legal_accepted = false;
+  env.watch_snoops([&](const Message& msg) {
+    if (sent || msg.opcode != OP_BACKINV || msg.dst != sharer || msg.addr != base) return;
+    if (env.model.eviction_binding(msg.tracker, msg.gen)) return;
+    hostile.tracker = msg.tracker;
+    hostile.gen = msg.gen;
+    sent = env.cycle();
+    std::printf("  cycle %llu: hostile WbData for %s from core %d, tracker %d generation %d\n",
+                (unsigned long long)sent, hex(shared).c_str(), sharer, msg.tracker, msg.gen);
+    env.mesh.send(Channel::ResponseIn, hostile, 1);
+  });
+
+  // A third core asks for the block as soon as the hostile data has reached response in
+  watch.on_response = [&](const Message& msg, bool accepted) {
+    if (msg.opcode != OP_WBDATA) return;
+    if (msg.src == sharer && msg.addr == shared && !arrived) {
+      arrived = env.cycle();
+      hostile_accepted = accepted;
+      awaited = env.model.awaits(shared, sharer);
+      env.caches[reader]->load(shared);
+    }
+    if (msg.src == owner && msg.addr == dirty && !legal) {
+      legal = env.cycle();
+      legal_accepted = accepted;
+    }
+  };
+
+  env.inject(set, way, EccFault::Body);
+  env.caches[20]->load(env.address(set, 0x4d, 0));
+  env.run_until([&] { return watch.recover_traces > 0; }, 2000, "the recovering lookup");
+  env.run(16);
+
+  // The recovery's own record, then a clear log for the rejection
+  expect_ecc(env, before, {0, 1, -1, BZD_ELOG_UE_BODY, 1}, "at the recovery's lookup");
+  expect_record(env, "at the recovery's lookup", BZD_ELOG_UE_BODY, way, true, base);
+  if (sent) env.fail("a recovery BackInv left before the log was cleared");
+  clear_log(env);
+  uint32_t rejected_before = env.read_reg(BZD_CNT_REJECT_OFFSET);
+  env.drain();
+  env.knobs.extra_to_home[sharer] = 0;
+
+  const RecoveryWatch::Recovery* recovery = watch.check(base, mask, 1, what);
+  std::printf("  hostile WbData: sent in cycle %llu, arrived in cycle %llu, %s by the model, sharer still awaited %d; "
+              "owner's WbData in cycle %llu, %s by the model\n",
+              (unsigned long long)sent, (unsigned long long)arrived, hostile_accepted ? "accepted" : "rejected",
+              awaited, (unsigned long long)legal, legal_accepted ? "accepted" : "rejected");
+  if (!sent || !arrived) env.fail("the hostile WbData was not sent after the sharer's BackInv");
+  if (hostile_accepted) env.fail("the model accepted the hostile WbData");
+  if (!awaited || (recovery && arrived >= recovery->last_invack)) {
+    env.fail("the case was not reached: the hostile WbData did not arrive while the recovery awaited the sharer");
+  }
+  if (!legal || !legal_accepted) env.fail("the owner's WbData for its dirty block was not accepted by the model");
+
+  // Rejected as not expected: one count, the first record, the rejected class
+  uint32_t rejected = env.read_reg(BZD_CNT_REJECT_OFFSET) - rejected_before;
+  EccRegisters now = read_ecc_registers(env);
+  int type = static_cast<int>((now.info & BZD_ERR_INFO_TYPE_MASK) >> BZD_ERR_INFO_TYPE_SHIFT);
+  int source = static_cast<int>((now.info & BZD_ERR_INFO_SOURCE_MASK) >> BZD_ERR_INFO_SOURCE_SHIFT);
+  const ErrorLog& log = env.model.error_log();
+  std::printf("  CNT_REJECT +%u, ERR_INFO %s (type %d, source %d), address %s, ERR_COUNT %u, IRQ_STATUS %s, irq %d; "
+              "expected +1, type %u, source %d, address %s, ERR_COUNT 1, IRQ_STATUS %s, irq 1\n",
+              rejected, hex(now.info).c_str(), type, source, hex(now.addr).c_str(), now.count,
+              hex(now.irq_status).c_str(), now.irq, BZD_ELOG_ACK, sharer, hex(shared).c_str(),
+              hex(BZD_IRQ_REJECTED_MASK).c_str());
+  if (rejected != 1) env.fail("CNT_REJECT rose by " + std::to_string(rejected) + ", expected 1");
+  bool record = (now.info & BZD_ERR_INFO_VALID_MASK) && type == static_cast<int>(BZD_ELOG_ACK) && source == sharer &&
+                now.addr == shared &&
+                !(now.info & (BZD_ERR_INFO_OVERFLOW_MASK | BZD_ERR_INFO_WAY_MASK | BZD_ERR_INFO_REGION_MASK |
+                              kErrInfoZeroBits));
+  if (!record) env.fail("the log does not hold the hostile WbData alone as type 6");
+  if (!log.valid || log.type != type || log.source != source || log.addr != now.addr) {
+    env.fail("the first record differs from the model's, type " + std::to_string(log.type) + " source " +
+             std::to_string(log.source) + " address " + hex(log.addr));
+  }
+  if (now.count != 1) env.fail("ERR_COUNT " + std::to_string(now.count) + ", expected 1");
+  if (now.irq_status != BZD_IRQ_REJECTED_MASK || !now.irq) {
+    env.fail("IRQ_STATUS " + hex(now.irq_status) + " and irq " + std::to_string(now.irq) + ", expected " +
+             hex(BZD_IRQ_REJECTED_MASK) + " and 1");
+  }
+
+  // The LLC keeps the old data of the block, and the owner's dirty block is written
+  if (env.llc.read(shared) != old_data) env.fail("the LLC took the data of the rejected WbData for " + hex(shared));
+  expect_memory(env, shared, "block of the hostile WbData");
+  expect_state(env, reader, shared, LineState::S, "third core after its GetS");
+  expect_state(env, sharer, shared, LineState::S, "sharer, whose block was left out");
+  expect_state(env, owner, shared, LineState::S, "owner, whose shared block was left out");
+  expect_given_up(env, owner, {dirty}, "owner's dirty block after the recovery");
+  reload(env, 10, dirty);
+  return finish_race(env, Covers(), what);
+}
+
 // A lost body found by a flush step of a mode change
 
 bool flush_step(uint64_t seed) {
@@ -1404,6 +1614,8 @@ std::vector<RaceTest> ecc_tests() {
        [](uint64_t seed) { return region_tracked(seed, 0) & region_tracked(seed, 1) & region_tracked(seed, 2); }},
       {"ecc_log_fields", log_fields},
       {"ecc_log_lost", log_lost},
+      {"ecc_log_both", log_both},
+      {"ecc_hostile_wbdata", hostile_wbdata},
   };
 }
 

@@ -1210,10 +1210,10 @@ const std::map<std::string, std::vector<std::string>>& groups() {
       {"races16", {"race_full_region16"}},
       {"storm", {"storm_set", "storm_bank"}},
       {"registers", {"response_in_rejects", "response_in_framing", "register_map"}},
-      {"ecc", {"ecc_single", "ecc_key_copy", "ecc_invalid_body", "ecc_log_fields"}},
+      {"ecc", {"ecc_single", "ecc_key_copy", "ecc_invalid_body", "ecc_log_fields", "ecc_log_both"}},
       {"ecc_recovery", {"ecc_key_lost", "ecc_body_block", "ecc_full_region", "ecc_several_ways", "ecc_locked_entry",
                         "ecc_grant_in_flight", "ecc_putm_recovery", "ecc_flush_step", "ecc_region_tracked",
-                        "ecc_log_lost"}},
+                        "ecc_log_lost", "ecc_hostile_wbdata"}},
   };
   return table;
 }
