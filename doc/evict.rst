@@ -46,8 +46,9 @@ keep the S4 loop short.
 Eviction build (S5)
 -------------------
 
-The unit rebuilds the victim's address from its tag, its set and ``home_id``
-under the current mode, and it drives the eviction tracker and the S5 snoop.
+The lookup passes the victim's address (``bl_addr``), which is the block, or
+the first block of a region under the current mode. The unit drives the
+eviction tracker and the S5 snoop from it.
 
 ================ ================== ================================ ==================
 Victim           Tracker kind       Awaited                          Snoop at S5
@@ -71,12 +72,13 @@ body as it was read. Its key (valid, format and tag) is good, so the address
 can be rebuilt, and its body is ignored. The unit then builds a recovery
 tracker for the first allocation slot instead of an eviction.
 
-For a region entry the lookup also passes ``bl_tracked``, the blocks of the
-region that other entries of the set track, placed in the 16-block group.
-The lookup builds it at S5 from the set as the recovering lookup saw it: every
-other valid way of the region without an uncorrectable word adds its block
-(a block entry) or its presence bits (a region entry). The recovery mask is
-the region's blocks without these.
+The lookup also passes the finished recovery mask (``bl_recover_mask``),
+placed in the 16-block group. For a block entry it is the block's bit. For a
+region entry it is the region's blocks without those that other entries of
+the set track. The lookup builds it at S5 from the set as the recovering
+lookup saw it: every other valid way of the region without an uncorrectable
+word takes out its block (a block entry) or its presence bits (a region
+entry). The unit uses the mask as it is.
 
 ================= ==============================================================
 Recovery field    Value
@@ -90,13 +92,11 @@ way_mask          0, since the way is invalidated in the same decision
 requester, txn    0
 follow            none, and no CompAck is expected
 pending_cores     all 128 cores
-pending_blocks    the recovery mask: the block's bit, or the region's blocks
-                  without ``bl_tracked``
+pending_blocks    the recovery mask (``bl_recover_mask``)
 count             128
 ================= ==============================================================
 
-A recovery sends no snoop at S5. Its BackInvs leave through the pacer. The
-snoop and ``bl_addr`` name the block, or the first block of a region. Every
+A recovery sends no snoop at S5. Its BackInvs leave through the pacer. Every
 snoop of an eviction has ``dir_inv`` set. The unit counts no events itself,
 because the snoop port counts the invalidations as it sends them.
 
@@ -196,8 +196,9 @@ fold               only into an unlocked, untouched target other than the
 eviction tracker   kind, lock grain, pending targets and count match the
                    victim, and a region victim sends no snoop at S5
 recovery tracker   every field as in the recovery table above, no snoop at S5,
-                   an aligned address for a region entry, a mask that is not
-                   empty, and no tracked blocks for a block entry
+                   an aligned address for a region entry, and a mask that is
+                   not empty, lies inside the region and is the block's bit
+                   for a block entry
 pacer              every region victim BackInv has one mask bit inside the
                    captured blocks, no block is sent twice, the owner,
                    generation and address are the captured ones, the interval

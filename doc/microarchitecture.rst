@@ -55,7 +55,7 @@ bzd_protocol  parameters SNP_CREDITS, RSP_CREDITS; home_id, dec
               snp_out_valid/head/tail/flit/credit, rsp_out_valid/head/tail/flit/
               credit, llc_req_valid/ready/op/addr/core/txn/grant/tracker/gen/data,
               llc_rsp_valid/ready/op/addr, ev (bzd_event_if.source)
-bzd_evict     home_id, ctl (bzd_ctl_if.user), vic (bzd_victim_if.evict),
+bzd_evict     ctl (bzd_ctl_if.user), vic (bzd_victim_if.evict),
               pace (bzd_msg_if.source), ev (bzd_event_if.source)
 bzd_csr       apb (bzd_apb_if.completer), ctl (bzd_ctl_if.csr), ev_ingress,
               ev_array, ev_lookup, ev_tracker, ev_protocol, ev_evict
@@ -115,7 +115,8 @@ vic.pre_*          S3      Fold candidates of each way, from the S3 entries patc
 vic.ch_*           S4      Way choice for a decision that needs a new entry. ``ch_evict``
                            is high for any valid victim, so a fold is
                            ``ch_evict && ch_fold`` and an eviction ``ch_evict && !ch_fold``.
-vic.bl_*           S5      Eviction payload built from the victim entry. ``bl_commit``
+vic.bl_*           S5      Eviction payload built from the victim entry and its address
+                           and recovery mask from the lookup. ``bl_commit``
                            captures a region victim into the BackInv pacer.
 dec                S4      Combinational decision table.
 egr                S5      Messages and LLC command of the decision, captured at the end

@@ -266,7 +266,8 @@ lookups in flight from the issue handshakes alone and asserts the following:
   never has a region bit, and an owner has at most one region entry for the
   region,
 * the trace follows the issued request by four cycles and agrees with the
-  parks, allocations, messages and events of S5,
+  parks, allocations, messages and events of S5, and its victim address is the
+  one that the checker rebuilds from the victim way's key,
 * a flush step issues only when no retry entry or request is offered, and at
   S5 it never parks, counts no lookup, sends nothing of its own and allocates
   only an eviction or recovery tracker, in slot 0,
@@ -298,9 +299,9 @@ body is lost.
 
 A lookup whose bypassed view at S4 holds a lost body recovers the lowest one
 and decides nothing else. It allocates the recovery tracker in slot 0 and
-drives the entry as read on ``vic.bl_victim``, with the tracker's id and
-generation, ``vic.bl_recover`` and ``vic.bl_commit``. ``bzd_evict`` builds the
-tracker (``TRK_RECOVER``) from the entry and passes it to the pacer, which
+drives the entry as read on ``vic.bl_victim``, with its address, the recovery
+mask, the tracker's id and generation, ``vic.bl_recover`` and ``vic.bl_commit``.
+``bzd_evict`` builds the tracker (``TRK_RECOVER``) and passes it to the pacer, which
 sends the BackInvs to every core. The lookup sends no message of the decision
 table, counts no lookup and writes no pseudo-LRU state. A request or Put is
 parked. It waits on the recovery tracker when ``covers`` shows its block inside

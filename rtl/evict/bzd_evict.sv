@@ -5,7 +5,6 @@ module bzd_evict
 (
     input logic clk,
     input logic rst_n,
-    input logic [HOME_W-1:0] home_id,
 
     bzd_ctl_if.evict ctl,
     bzd_victim_if.evict vic,
@@ -43,15 +42,11 @@ module bzd_evict
   logic victim_block;
   logic victim_region;
   logic victim_em;
-  logic [BADDR_W-1:0] block_addr;
-  logic [BADDR_W-1:0] first_block;
-  logic [3:0] region_offset_mask;
   logic [CORE_W-1:0] region_owner;
   logic [GROUP_BLOCKS-1:0] region_size_mask;
   logic [GROUP_BLOCKS-1:0] presence;
   logic [GROUP_BLOCKS-1:0] region_blocks;
   logic [GROUP_BLOCKS-1:0] block_bit;
-  logic [GROUP_BLOCKS-1:0] recover_mask;
   logic [GROUP_BLOCKS-1:0] capture_blocks;
 
   // Index of the single set bit of a sharer vector
@@ -188,39 +183,33 @@ module bzd_evict
     else vic.ch_way = plru_way;
   end
 
-  // Rebuild the victim's address and region
+  // Place the victim's blocks at its address
   assign victim = vic.bl_victim;
   assign victim_block = victim.key.valid && (victim.key.fmt == FMT_BLOCK);
   assign victim_region = victim.key.valid && (victim.key.fmt == FMT_REGION);
   assign victim_em = victim_block && (victim.body.state == BST_EM);
 
-  assign block_addr = bzd_unmap(victim.key.tag, vic.bl_set, home_id, ctl.rlog, ctl.hash);
-  assign region_offset_mask = 4'((5'd1 << ctl.rlog) - 5'd1);
-  assign first_block = {block_addr[BADDR_W-1:4], block_addr[3:0] & ~region_offset_mask};
   assign region_owner = bzd_owner(victim.body);
   assign region_size_mask = GROUP_BLOCKS'((17'd1 << (5'd1 << ctl.rlog)) - 17'd1);
   assign presence = bzd_presence(victim.body) & region_size_mask;
-  assign region_blocks = presence << first_block[3:0];
-  assign block_bit = GROUP_BLOCKS'(1) << block_addr[3:0];
-  assign recover_mask = victim_region ? bzd_region_mask(first_block, ctl.rlog) & ~vic.bl_tracked :
-      block_bit;
+  assign region_blocks = presence << vic.bl_addr[3:0];
+  assign block_bit = GROUP_BLOCKS'(1) << vic.bl_addr[3:0];
 
   // Tracker of the eviction
   always_comb begin
     vic.bl_alloc = '0;
     vic.bl_alloc.set = vic.bl_set;
+    vic.bl_alloc.addr = vic.bl_addr;
     vic.bl_alloc.rlog = ctl.rlog;
     vic.bl_alloc.follow = FOLLOW_NONE;
     if (vic.bl_recover) begin
       vic.bl_alloc.kind = TRK_RECOVER;
-      vic.bl_alloc.addr = victim_region ? first_block : block_addr;
       vic.bl_alloc.region_lock = victim_region;
       vic.bl_alloc.pending_cores = '1;
-      vic.bl_alloc.pending_blocks = recover_mask;
+      vic.bl_alloc.pending_blocks = vic.bl_recover_mask;
       vic.bl_alloc.count = PENDING_W'(NUM_CORES);
     end else if (victim_region) begin
       vic.bl_alloc.kind = TRK_EVICT_REGION;
-      vic.bl_alloc.addr = first_block;
       vic.bl_alloc.region_lock = 1'b1;
       vic.bl_alloc.requester = region_owner;
       vic.bl_alloc.pending_cores = NUM_CORES'(1) << region_owner;
@@ -228,7 +217,6 @@ module bzd_evict
       vic.bl_alloc.count = count_blocks(presence);
     end else begin
       vic.bl_alloc.kind = TRK_EVICT_BLOCK;
-      vic.bl_alloc.addr = block_addr;
       vic.bl_alloc.pending_cores = bzd_sharers(victim.body);
       if (victim_em) begin
         vic.bl_alloc.requester = core_index(bzd_sharers(victim.body));
@@ -246,16 +234,15 @@ module bzd_evict
     vic.bl_snp.targets = bzd_sharers(victim.body);
     vic.bl_snp.tracker = vic.bl_tid;
     vic.bl_snp.gen = vic.bl_gen;
-    vic.bl_snp.addr = block_addr;
+    vic.bl_snp.addr = vic.bl_addr;
     vic.bl_snp.mask = victim_em ? block_bit : '0;
     vic.bl_snp.dir_inv = 1'b1;
   end
 
   assign vic.bl_snp_valid = victim_block && !vic.bl_recover;
-  assign vic.bl_addr = victim_region ? first_block : block_addr;
 
   // Region victims and recoveries leave through the pacer
-  assign capture_blocks = vic.bl_recover ? recover_mask : region_blocks;
+  assign capture_blocks = vic.bl_recover ? vic.bl_recover_mask : region_blocks;
 
   bzd_evict_pacer u_pacer (
       .clk(clk),

@@ -39,8 +39,8 @@ module bzd_evict_chk
     input logic [GEN_W-1:0] bl_gen,
     input logic bl_commit,
     input logic bl_recover,
-    input logic [GROUP_BLOCKS-1:0] bl_tracked,
     input logic [BADDR_W-1:0] bl_addr,
+    input logic [GROUP_BLOCKS-1:0] bl_recover_mask,
     input bzd_trk_alloc_t bl_alloc,
     input logic bl_snp_valid,
     input bzd_msg_t bl_snp,
@@ -68,7 +68,7 @@ module bzd_evict_chk
   logic block_commit;
   logic recover_commit;
   logic recover_alloc_ok;
-  logic [GROUP_BLOCKS-1:0] recover_mask;
+  logic [GROUP_BLOCKS-1:0] recover_bound;
   logic pace_recover;
   int pending_block_count;
   int pending_core_count;
@@ -197,15 +197,17 @@ module bzd_evict_chk
 
   // A recovery locks the block, or the region from its first block under the applied size,
   // and awaits one InvAck from every core. A region's BackInvs leave out the blocks that other
-  // entries of the set track, which the tracker keeps as its pending blocks.
-  assign recover_mask = (bl_victim.key.fmt == FMT_REGION) ?
-      (bzd_region_mask(bl_addr, rlog) & ~bl_tracked) : (GROUP_BLOCKS'(1) << bl_addr[3:0]);
+  // entries of the set track, so its mask may be any nonempty part of the region. The lookup
+  // checker rebuilds the exact mask.
+  assign recover_bound = (bl_victim.key.fmt == FMT_REGION) ?
+      bzd_region_mask(bl_addr, rlog) : (GROUP_BLOCKS'(1) << bl_addr[3:0]);
   assign recover_alloc_ok = bl_victim.key.valid && (bl_alloc.kind == TRK_RECOVER) &&
       (bl_alloc.addr == bl_addr) && (bl_alloc.region_lock == (bl_victim.key.fmt == FMT_REGION)) &&
       (bl_alloc.rlog == rlog) && (bl_alloc.set == bl_set) && (bl_alloc.way_mask == '0) &&
       (bl_alloc.requester == '0) && (bl_alloc.follow == FOLLOW_NONE) && !bl_alloc.expect_compack &&
-      (bl_alloc.pending_cores == '1) && (bl_alloc.pending_blocks == recover_mask) &&
-      (recover_mask != '0) && ((bl_victim.key.fmt == FMT_REGION) || (bl_tracked == '0)) &&
+      (bl_alloc.pending_cores == '1) && (bl_alloc.pending_blocks == bl_recover_mask) &&
+      (bl_recover_mask != '0) && ((bl_recover_mask & ~recover_bound) == '0) &&
+      ((bl_victim.key.fmt == FMT_REGION) || (bl_recover_mask == recover_bound)) &&
       (int'(bl_alloc.count) == NUM_CORES) && !bl_snp_valid &&
       ((bl_victim.key.fmt == FMT_BLOCK) || ((bl_addr[3:0] & 4'((5'd1 << rlog) - 5'd1)) == '0));
 
@@ -282,7 +284,7 @@ module bzd_evict_chk
       captured_owner[bl_tid] <= bl_alloc.requester;
       captured_addr[bl_tid]  <= bl_alloc.addr;
     end
-    if (recover_commit) recover_masks[bl_tid] <= recover_mask;
+    if (recover_commit) recover_masks[bl_tid] <= bl_recover_mask;
     pace_msg_q <= pace_msg;
   end
 
@@ -350,8 +352,8 @@ bind bzd_evict bzd_evict_chk u_bzd_evict_chk (
     .bl_gen(vic.bl_gen),
     .bl_commit(vic.bl_commit),
     .bl_recover(vic.bl_recover),
-    .bl_tracked(vic.bl_tracked),
     .bl_addr(vic.bl_addr),
+    .bl_recover_mask(vic.bl_recover_mask),
     .bl_alloc(vic.bl_alloc),
     .bl_snp_valid(vic.bl_snp_valid),
     .bl_snp(vic.bl_snp),

@@ -33,11 +33,11 @@ interface bzd_victim_if;
   logic [GEN_W-1:0] bl_gen;
   logic bl_commit;
   logic bl_recover;
-  logic [GROUP_BLOCKS-1:0] bl_tracked;
+  logic [BADDR_W-1:0] bl_addr;
+  logic [GROUP_BLOCKS-1:0] bl_recover_mask;
   bzd_trk_alloc_t bl_alloc;
   logic bl_snp_valid;
   bzd_msg_t bl_snp;
-  logic [BADDR_W-1:0] bl_addr;
 
   // Flush walk steps and their S4 outcome
   logic flush_valid;
@@ -70,11 +70,11 @@ interface bzd_victim_if;
       input bl_gen,
       input bl_commit,
       input bl_recover,
-      input bl_tracked,
+      input bl_addr,
+      input bl_recover_mask,
       output bl_alloc,
       output bl_snp_valid,
       output bl_snp,
-      output bl_addr,
       output flush_valid,
       output flush_set,
       input flush_take,
@@ -106,11 +106,11 @@ interface bzd_victim_if;
       output bl_gen,
       output bl_commit,
       output bl_recover,
-      output bl_tracked,
+      output bl_addr,
+      output bl_recover_mask,
       input bl_alloc,
       input bl_snp_valid,
       input bl_snp,
-      input bl_addr,
       input flush_valid,
       input flush_set,
       output flush_take,

@@ -86,7 +86,7 @@ module bzd_lookup
   /* verilator lint_off UNUSEDSIGNAL */
   logic checker_only;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign checker_only = arr.s3_valid ^ (^dec.dec.count) ^ (^vic.bl_addr) ^ (^issue_key.credits);
+  assign checker_only = arr.s3_valid ^ (^dec.dec.count) ^ (^issue_key.credits);
 
   // Repack interface arrays
   always_comb begin
@@ -316,7 +316,8 @@ module bzd_lookup
       .victim_entry(vic.bl_victim),
       .victim_commit(vic.bl_commit),
       .victim_recover(vic.bl_recover),
-      .victim_tracked(vic.bl_tracked),
+      .victim_addr(vic.bl_addr),
+      .recover_mask(vic.bl_recover_mask),
       .alloc_valid(alloc_valid),
       .alloc_data(alloc_data),
       .park_valid(srch.park_valid),

@@ -59,7 +59,6 @@ module bzd_lookup_chk
     input logic plru_wr_valid,
     input bzd_events_t events,
     input logic log_valid,
-    input logic [BADDR_W-1:0] victim_addr,
     input logic victim_commit,
     input logic victim_recover
 );
@@ -76,6 +75,10 @@ module bzd_lookup_chk
   bzd_req_t chosen;
   int busy;
   int busy_new;
+  logic victim_fmt;
+  logic [TAG_W-1:0] victim_tag;
+  logic [BADDR_W-1:0] victim_block;
+  logic [BADDR_W-1:0] victim_expect;
 
   assign chosen = issue_flush ? '0 : (rq_valid && rq_ready) ? rq_req : req;
 
@@ -97,6 +100,22 @@ module bzd_lookup_chk
       issued_req[stage] <= issued_req[stage-1];
     end
   end
+
+  // Rebuild the victim's address from its way, a region by its first block
+  always_comb begin
+    victim_fmt = FMT_BLOCK;
+    victim_tag = '0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (s5_victim_way[way]) begin
+        victim_fmt = s5_view[way].key.fmt;
+        victim_tag = s5_view[way].key.tag;
+      end
+    end
+  end
+
+  assign victim_block = bzd_unmap(victim_tag, trace.set, home_id, rlog, hash);
+  assign victim_expect = (victim_fmt == FMT_REGION) ?
+      {victim_block[BADDR_W-1:4], victim_block[3:0] & ~4'((5'd1 << rlog) - 5'd1)} : victim_block;
 
   assign busy = $countones(flight);
   assign busy_new = $countones(flight_new);
@@ -200,7 +219,7 @@ module bzd_lookup_chk
       log_valid == trace.stale && events.stale == 2'(trace.stale));
   a_trace_victim :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (trace.evict || trace.fold || trace.recover) |-> trace.victim_addr == victim_addr);
+      (trace.evict || trace.fold || trace.recover) |-> trace.victim_addr == victim_expect);
   a_trace_events :
   assert property (@(posedge clk) disable iff (!rst_n)
       events.region_hit == 2'(trace.valid && !trace.parked && trace.hit == HIT_REGION)
@@ -407,7 +426,6 @@ bind bzd_lookup bzd_lookup_chk u_bzd_lookup_chk (
     .plru_wr_valid(arr.plru_wr_valid),
     .events(ev.ev),
     .log_valid(ev.log_valid),
-    .victim_addr(vic.bl_addr),
     .victim_commit(vic.bl_commit),
     .victim_recover(vic.bl_recover),
     .rlog(ctl.rlog),

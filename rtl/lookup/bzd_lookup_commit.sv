@@ -26,7 +26,8 @@ module bzd_lookup_commit
     output bzd_entry_t victim_entry,
     output logic victim_commit,
     output logic victim_recover,
-    output logic [GROUP_BLOCKS-1:0] victim_tracked,
+    output logic [BADDR_W-1:0] victim_addr,
+    output logic [GROUP_BLOCKS-1:0] recover_mask,
     output logic [ALLOC_SLOTS-1:0] alloc_valid,
     output bzd_trk_alloc_t [ALLOC_SLOTS-1:0] alloc_data,
     output logic park_valid,
@@ -65,8 +66,7 @@ module bzd_lookup_commit
   logic [NUM_CORES-1:0] requester_bit;
   logic victim_region;
   logic victim_owned;
-  logic [BADDR_W-1:0] victim_addr;
-  logic [GROUP_BLOCKS-1:0] recover_mask;
+  logic [GROUP_BLOCKS-1:0] victim_tracked;
   logic [TAG_W-1:0] upper_mask;
   logic [3:0] offset_mask;
   logic [GROUP_BLOCKS-1:0] tracked_presence;

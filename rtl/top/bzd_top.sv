@@ -230,7 +230,6 @@ module bzd_top
   bzd_evict u_evict (
       .clk(clk),
       .rst_n(rst_n),
-      .home_id(home_id),
       .ctl(ctl),
       .vic(vic),
       .rcv(rcv),

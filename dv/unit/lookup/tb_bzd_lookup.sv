@@ -57,14 +57,13 @@ module tb_bzd_lookup;
   );
 
   bzd_evict u_evict (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .home_id(HOME),
-      .ctl    (ctl),
-      .vic    (vic),
-      .rcv    (rcv),
-      .pace   (pace),
-      .ev     (ev_evict)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ctl  (ctl),
+      .vic  (vic),
+      .rcv  (rcv),
+      .pace (pace),
+      .ev   (ev_evict)
   );
 
   bzd_proto_decide u_decide (
