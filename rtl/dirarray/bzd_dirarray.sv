@@ -242,14 +242,8 @@ module bzd_dirarray
   );
 
   // Find the lowest lost key and the lowest lost body
-  always_comb begin
-    lost_key_way  = '0;
-    lost_body_way = '0;
-    for (int way = NUM_WAYS - 1; way >= 0; way--) begin
-      if (way_ue_key[way]) lost_key_way = WAY_W'(way);
-      if (way_ue_body[way]) lost_body_way = WAY_W'(way);
-    end
-  end
+  assign lost_key_way  = bzd_way_index(bzd_lowest_way(way_ue_key));
+  assign lost_body_way = bzd_way_index(bzd_lowest_way(way_ue_body));
 
   // Log the way of the worst error: the lowest lost key, else the lowest lost body, else the way
   // offered for write-back

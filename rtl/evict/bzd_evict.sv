@@ -23,6 +23,7 @@ module bzd_evict
   logic [NUM_WAYS-1:0] pre_region;
   logic [CORE_W-1:0] pre_block_owner[NUM_WAYS];
   logic [CORE_W-1:0] pre_region_owner[NUM_WAYS];
+  logic [NUM_WAYS-1:0] fold_match[NUM_WAYS];
   logic [NUM_WAYS-1:0] fold_ok;
   logic [WAY_W-1:0] fold_way[NUM_WAYS];
 
@@ -94,16 +95,13 @@ module bzd_evict
   // Find the owner's region entry for each owned block, lowest way first
   always_comb begin
     for (int v = 0; v < NUM_WAYS; v++) begin
-      fold_ok[v]  = 1'b0;
-      fold_way[v] = '0;
-      for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-        if (fold_enable && pre_block_em[v] && pre_region[w] &&
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        fold_match[v][w] = fold_enable && pre_block_em[v] && pre_region[w] &&
             (pre_region_owner[w] == pre_block_owner[v]) &&
-            (((vic.pre_entry[v].key.tag ^ vic.pre_entry[w].key.tag) & upper_mask) == '0)) begin
-          fold_ok[v]  = 1'b1;
-          fold_way[v] = WAY_W'(w);
-        end
+            (((vic.pre_entry[v].key.tag ^ vic.pre_entry[w].key.tag) & upper_mask) == '0);
       end
+      fold_ok[v]  = fold_match[v] != '0;
+      fold_way[v] = bzd_way_index(bzd_lowest_way(fold_match[v]));
     end
   end
 
@@ -165,12 +163,7 @@ module bzd_evict
   // Take the first invalid way before any victim
   assign has_free = (vic.ch_valid != '1);
 
-  always_comb begin
-    first_free = '0;
-    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-      if (!vic.ch_valid[w]) first_free = WAY_W'(w);
-    end
-  end
+  assign first_free = bzd_way_index(bzd_lowest_way(~vic.ch_valid));
 
   assign vic.ch_found = vic.ch_need && (has_free || subtree_eligible[0]);
   assign vic.ch_evict = vic.ch_need && !has_free && subtree_eligible[0];

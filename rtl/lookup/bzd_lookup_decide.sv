@@ -167,7 +167,7 @@ module bzd_lookup_decide
   end
 
   assign invalid = ~valid_ways & ~ue;
-  assign first_invalid = invalid & (~invalid + 1'b1);
+  assign first_invalid = bzd_lowest_way(invalid);
 
   // Victim choice inputs. Only the hit ways are touched, since the way choice and the
   // write record already see the patched entries of the decision in S5.
@@ -235,7 +235,7 @@ module bzd_lookup_decide
   // Recover the lowest lost body and decide nothing else. The recovery tracker is handed over
   // from the lookup's credits or claimed like an eviction's second tracker.
   assign ue_body = ue & ~ue_key;
-  assign body_first = ue_body & (~ue_body + 1'b1);
+  assign body_first = bzd_lowest_way(ue_body);
   assign recover_need = s4.valid && ue_body != '0;
   assign recover_spare = s4.key.credits != '0 || second_spare;
   assign recover_short = recover_need && !recover_spare;
@@ -245,7 +245,7 @@ module bzd_lookup_decide
   // Invalidate the lowest lost key beside the recovery or the decision. A hard fault in both
   // key copies comes back after every write, so the request is decided with the way locked
   // instead of parked, and the corrected write-back is dropped to keep the record in four lanes.
-  assign key_first = ue_key & (~ue_key + 1'b1);
+  assign key_first = bzd_lowest_way(ue_key);
   assign clears_key = s4.valid && ue_key != '0 && !recover_short;
 
   assign park = s4.valid && (conflict || no_way || short || recover_need);
@@ -387,7 +387,7 @@ module bzd_lookup_decide
     s5_next.view = view;
     s5_next.plru = plru;
     s5_next.touch = touch_mask != '0;
-    s5_next.touch_way = lkp_encode_way(touch_mask);
+    s5_next.touch_way = bzd_way_index(touch_mask);
   end
 
   // S5 register, with only the control bits under reset. A flush step has its own record.

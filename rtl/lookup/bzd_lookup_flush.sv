@@ -58,7 +58,7 @@ module bzd_lookup_flush
 
   // Take the lowest valid way that is neither locked nor the victim ahead
   assign candidates = valid_ways & ~s4.way_lock & ~ahead_locks;
-  assign victim_way = candidates & (~candidates + 1'b1);
+  assign victim_way = bzd_lowest_way(candidates);
 
   // Claim one tracker by the rule of an eviction's second tracker, so that the credits of the
   // lookups in flight stay covered
@@ -66,14 +66,14 @@ module bzd_lookup_flush
 
   // Recover the lowest lost body instead of evicting, then walk the set again
   assign ue_body = ue & ~ue_key;
-  assign body_first = ue_body & (~ue_body + 1'b1);
+  assign body_first = bzd_lowest_way(ue_body);
   assign recover_need = s4.valid && ue_body != '0;
   assign recovers = recover_need && !short;
   assign evicts = s4.valid && !recover_need && candidates != '0 && !short;
 
   // Invalidate the lowest lost key beside either. A lost key does not keep the set from being
   // reported empty, because a hard fault would bring it back on every visit.
-  assign key_first = ue_key & (~ue_key + 1'b1);
+  assign key_first = bzd_lowest_way(ue_key);
   assign clears_key = s4.valid && ue_key != '0 && !(recover_need && short);
 
   always_comb begin

@@ -155,15 +155,6 @@ package bzd_lookup_pkg;
     return index;
   endfunction
 
-  function automatic logic [WAY_W-1:0] lkp_encode_way(input logic [NUM_WAYS-1:0] vec);
-    logic [WAY_W-1:0] index;
-    index = '0;
-    for (int i = 0; i < NUM_WAYS; i++) begin
-      if (vec[i]) index = index | WAY_W'(i);
-    end
-    return index;
-  endfunction
-
   function automatic logic [NUM_WAYS-1:0] lkp_way_bit(input logic [WAY_W-1:0] way);
     return NUM_WAYS'(1) << way;
   endfunction

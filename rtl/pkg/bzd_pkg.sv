@@ -595,6 +595,21 @@ package bzd_pkg;
     return body.vec[CORE_W+GROUP_BLOCKS-1:CORE_W];
   endfunction
 
+  // Lowest set bit of a way vector, as a one-hot, zero when none is set
+  function automatic logic [NUM_WAYS-1:0] bzd_lowest_way(input logic [NUM_WAYS-1:0] ways);
+    return ways & (~ways + 1'b1);
+  endfunction
+
+  // Way number of a one-hot way vector
+  function automatic logic [WAY_W-1:0] bzd_way_index(input logic [NUM_WAYS-1:0] onehot);
+    logic [WAY_W-1:0] index;
+    index = '0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (onehot[way]) index = index | WAY_W'(way);
+    end
+    return index;
+  endfunction
+
   function automatic bzd_body_t bzd_region_body(input logic [CORE_W-1:0] owner,
                                                 input logic [GROUP_BLOCKS-1:0] presence);
     bzd_body_t body;
