@@ -1,5 +1,5 @@
-rtl/pkg/bzd_pkg.sv
 rtl/lib/bzd_secded_pkg.sv
+rtl/pkg/bzd_pkg.sv
 rtl/dirarray/bzd_dirarray_pkg.sv
 rtl/lookup/bzd_lookup_pkg.sv
 rtl/tracker/bzd_tracker_pkg.sv

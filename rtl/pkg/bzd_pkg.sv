@@ -83,25 +83,15 @@ package bzd_pkg;
   localparam int unsigned PACE_RESET = 8;
   localparam int unsigned CNT_W = 32;
 
-  // Hamming bits plus one overall parity bit
-  function automatic int unsigned bzd_ecc_check_width(input int unsigned data_w);
-    int unsigned check_w;
-    check_w = 0;
-    for (int unsigned hamming_w = 16; hamming_w >= 1; hamming_w--) begin
-      if ((1 << hamming_w) >= data_w + hamming_w + 1) check_w = hamming_w + 1;
-    end
-    return check_w;
-  endfunction
-
   // Body vector: a full sharer vector, or a region's presence bits above its owner id
   localparam int unsigned REGION_BODY_W = GROUP_BLOCKS + CORE_W;
   localparam int unsigned BODY_VEC_W = (NUM_CORES > REGION_BODY_W) ? NUM_CORES : REGION_BODY_W;
 
   // ECC codeword widths
   localparam int unsigned KEY_DATA_W = 1 + 1 + TAG_W;
-  localparam int unsigned KEY_CODE_W = KEY_DATA_W + bzd_ecc_check_width(KEY_DATA_W);
+  localparam int unsigned KEY_CODE_W = bzd_secded_pkg::bzd_secded_width(KEY_DATA_W);
   localparam int unsigned BODY_DATA_W = 1 + BODY_VEC_W;
-  localparam int unsigned BODY_CODE_W = BODY_DATA_W + bzd_ecc_check_width(BODY_DATA_W);
+  localparam int unsigned BODY_CODE_W = bzd_secded_pkg::bzd_secded_width(BODY_DATA_W);
   localparam int unsigned WAY_WORD_W = 256;
 
   // Way word layout: two copies of the key codeword, then the body codeword

@@ -51,6 +51,7 @@ opt_clean
 
 [file bzd_tracker_fv.f]
 -f bzd_size.f
+bzd_secded_pkg.sv
 bzd_pkg.sv
 bzd_tracker_pkg.sv
 bzd_ctl_if.sv
@@ -73,6 +74,7 @@ bzd_tracker_fv.sv
 
 [files]
 bzd_size.f ${BZD_FV_SIZE}
+rtl/lib/bzd_secded_pkg.sv
 rtl/pkg/bzd_pkg.sv
 rtl/if/bzd_ctl_if.sv
 rtl/if/bzd_search_if.sv

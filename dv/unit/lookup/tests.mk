@@ -1,7 +1,7 @@
 # Lookup pipeline and directory array tests
 
 LOOKUP_TB_UNITS := rtl/dirarray rtl/lookup rtl/evict
-LOOKUP_TB_RTL := rtl/pkg/bzd_pkg.sv rtl/lib/bzd_secded_pkg.sv \
+LOOKUP_TB_RTL := rtl/lib/bzd_secded_pkg.sv rtl/pkg/bzd_pkg.sv \
   $(sort $(foreach unit,$(LOOKUP_TB_UNITS),$(wildcard $(unit)/*_pkg.sv))) \
   $(sort $(wildcard rtl/sim/*.sv)) \
   $(filter-out $(wildcard rtl/lib/*_chk.sv) rtl/lib/bzd_secded_pkg.sv,$(sort $(wildcard rtl/lib/*.sv))) \

@@ -1,6 +1,6 @@
 # Tracker unit tests
 
-TRACKER_TB_RTL := rtl/pkg/bzd_pkg.sv rtl/lib/bzd_secded_pkg.sv $(sort $(wildcard rtl/tracker/*_pkg.sv)) \
+TRACKER_TB_RTL := rtl/lib/bzd_secded_pkg.sv rtl/pkg/bzd_pkg.sv $(sort $(wildcard rtl/tracker/*_pkg.sv)) \
   $(filter-out $(wildcard rtl/lib/*_chk.sv) rtl/lib/bzd_secded_pkg.sv,$(sort $(wildcard rtl/lib/*.sv))) \
   $(sort $(wildcard rtl/if/*.sv)) \
   $(filter-out $(wildcard rtl/tracker/*_chk.sv rtl/tracker/*_pkg.sv),$(sort $(wildcard rtl/tracker/*.sv))) \
