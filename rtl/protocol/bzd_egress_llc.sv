@@ -113,14 +113,11 @@ module bzd_egress_llc
       .gnt(grant)
   );
 
+  // Record a stalled command. The hold needs no reset of its own, because llc_req_valid is low
+  // in reset and clears it at the first edge.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      hold_valid <= 1'b0;
-      hold_grant <= '0;
-    end else begin
-      hold_valid <= llc_req_valid && !llc_req_ready;
-      hold_grant <= grant;
-    end
+    hold_valid <= llc_req_valid && !llc_req_ready;
+    hold_grant <= grant;
   end
 
   // Select the granted command

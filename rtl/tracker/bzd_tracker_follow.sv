@@ -118,24 +118,26 @@ module bzd_tracker_follow
     end
   end
 
-  // Hold the GrantM until response out takes it
+  // Hold the GrantM until response out takes it. The tracker index keeps its reset, because
+  // it addresses follow_busy.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rsp_valid  <= 1'b0;
-      rsp_tid_q  <= '0;
-      rsp_gen_q  <= '0;
-      rsp_addr_q <= '0;
-      rsp_core_q <= '0;
-      rsp_txn_q  <= '0;
+      rsp_valid <= 1'b0;
+      rsp_tid_q <= '0;
     end else if (rsp_load) begin
-      rsp_valid  <= 1'b1;
-      rsp_tid_q  <= rsp_tid;
+      rsp_valid <= 1'b1;
+      rsp_tid_q <= rsp_tid;
+    end else if (rsp_ready) begin
+      rsp_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_load) begin
       rsp_gen_q  <= rsp_gen;
       rsp_addr_q <= rsp_entry.addr;
       rsp_core_q <= rsp_entry.requester;
       rsp_txn_q  <= rsp_entry.txn;
-    end else if (rsp_ready) begin
-      rsp_valid <= 1'b0;
     end
   end
 

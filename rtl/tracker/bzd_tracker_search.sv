@@ -94,25 +94,16 @@ module bzd_tracker_search
     end
   end
 
-  // Register the results for S3
+  // Register the results for S3. They take no reset, because the lookup reads them only with
+  // its own S3 valid, and the reset key valid clears the hits and locks one edge into reset.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      blk_hit  <= 1'b0;
-      blk_wait <= '0;
-      reg_hit  <= 1'b0;
-      reg_wait <= '0;
-      rq_hit   <= 1'b0;
-      rq_wait  <= '0;
-      way_lock <= '0;
-    end else begin
-      blk_hit  <= key_valid && (block_match != '0);
-      blk_wait <= block_found;
-      reg_hit  <= key_valid && (region_match != '0);
-      reg_wait <= region_found;
-      rq_hit   <= key_valid && rq_match;
-      rq_wait  <= rq_match_wait;
-      way_lock <= key_valid ? ways_found : '0;
-    end
+    blk_hit  <= key_valid && (block_match != '0);
+    blk_wait <= block_found;
+    reg_hit  <= key_valid && (region_match != '0);
+    reg_wait <= region_found;
+    rq_hit   <= key_valid && rq_match;
+    rq_wait  <= rq_match_wait;
+    way_lock <= key_valid ? ways_found : '0;
   end
 
 endmodule
