@@ -55,6 +55,11 @@ def find_line(row, tree):
     return lines, min(matches, key=lambda match: abs(match - int(row["line"]) + 1))
 
 
+def line_gone(row):
+    """Whether the row's old line is missing from the working tree."""
+    return isinstance(find_line(row, ROOT)[1], str)
+
+
 def apply_row(row, tree):
     """Replace the old line in the copy. Returns the reason that it failed, or None."""
     lines, index = find_line(row, tree)
@@ -106,7 +111,7 @@ def summary(rows, wall=None, jobs=None):
     counts, failures, row_seconds = {}, [], 0
     print(f"{'id':4} {'unit':9} {'class':8} {'operator':13} {'test':16} {'table':10} {'time':>6} result")
     for row in rows:
-        skipped = row["status"] in SKIPPED
+        skipped = row["status"] in SKIPPED and not line_gone(row)
         verdict, detail, seconds = (row["status"], row["note"], None) if skipped else last_result(row["id"])
         row_seconds += seconds or 0
         counts[verdict] = counts.get(verdict, 0) + 1
@@ -136,7 +141,7 @@ def record(rows, table):
     header, kept = read_header(table), []
     for row in read_table(table):
         verdict, detail, _ = last_result(row["id"])
-        if row["status"] in SKIPPED or row["id"] not in chosen:
+        if row["id"] not in chosen or (row["status"] in SKIPPED and verdict != "line-gone"):
             kept.append(row)
         elif verdict in ("no-build", "line-gone"):
             print(f"{row['id']}: {verdict} ({detail}), so the row leaves the table")
