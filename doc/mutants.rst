@@ -91,8 +91,10 @@ that was killed before is named as such), when a row is untested, no-build,
 timeout, error, line-gone or was not run, or when more than two of the selected
 rows are waived. A survivor listed as ``mutant-ID`` in ``dv/known_issues.txt``
 is reported as a known issue instead. Rows whose status is equivalent or
-waived are not run. Each row keeps its log of make's output in
-``MUTANT_DIR/ID.log`` and the test logs under ``MUTANT_DIR/ID/build/test/``.
+waived are not run, unless their line is gone, in which case they are reported
+as line-gone so that ``--record`` removes them. Each row keeps its log of
+make's output in ``MUTANT_DIR/ID.log`` and the test logs under
+``MUTANT_DIR/ID/build/test/``.
 
 In CI
 -----
@@ -174,9 +176,39 @@ region and block masks of that compare) is gone, and the row left the table.
 which sets the block-lock hit of the tracker search where it is cleared. That
 line is the register's reset value, and the register is loaded again in the
 first cycle after reset, before any lookup reaches S3. In a first run ``m37``
-survived the three ``tracker_unit`` seeds under the simulator, so it is listed
-in dv/known_issues.txt. Both waivers are taken, and no equivalence proof of it
-has been run.
+survived the three ``tracker_unit`` seeds under the simulator. Its line is now
+gone (see the next section).
+
+Reset values
+------------
+
+``m18``, ``m23`` and ``m37`` changed only the reset value of a register that is
+loaded again before anything reads it, so no test could catch them. These
+registers no longer have a reset, the three lines are gone and the rows left
+the table. No row is waived.
+
+============================  ==========================  ==============================================
+Register                      Row                         Why it needs no reset
+============================  ==========================  ==============================================
+GrantM core, address,         ``m18`` (``rsp_core_q``)    Loaded in the cycle that sets ``rsp_valid``.
+transaction and generation                                Response out queues the message only with
+of the tracker follow-up                                  ``rsp_valid``.
+S3 hits, waits and way        ``m37`` (``blk_hit``)       Loaded in every cycle. The hits and way
+locks of the tracker search                               locks are gated by the key valid, which is
+                                                          reset, and the lookup reads all of them
+                                                          only with its own S3 valid.
+LLC arbiter hold flag and     ``m23`` (``hold_valid``)    Loaded in every cycle from ``llc_req_valid``,
+its grant                                                 which is low while ``rst_n`` is low, so the
+                                                          flag clears at the first reset edge. The
+                                                          grant is read only with the flag.
+============================  ==========================  ==============================================
+
+The tracker index of the GrantM keeps its reset, because it addresses
+``follow_busy``. The hold flag's next state is the same function of its inputs
+as before, since the reset branch only repeated the gating of
+``llc_req_valid``. The search hits and way locks are low from the second reset
+edge. After a reset of one cycle they can hold any value in the first cycle
+after it, when no lookup is in S3.
 
 The table
 ---------
@@ -337,21 +369,16 @@ m30    top_registers        Register writes that are not refused must not count 
                             log a refusal (``register_map``).
 m21    tracker_fields       A region victim must ignore the mask of a WbData, and a
                             forward the mask of its FwdAck, FwdData and CompAck.
-m18    waived               Only the reset value of the GrantM core register
-                            changes, and that register is loaded in the cycle that
-                            raises the message's valid.
-m23    waived               Only the reset value of the LLC arbiter's hold flag
-                            changes, and every LLC source is empty in the first
-                            cycle after reset.
+m18    line removed         Only the reset value of the GrantM core register
+                            changed. The register no longer has a reset (see
+                            reset values).
+m23    line removed         Only the reset value of the LLC arbiter's hold flag
+                            changed. The flag no longer has a reset (see reset
+                            values).
 m12    line removed         Only the tracker and generation of a ``WAIT_NONE`` park
                             changed, and nothing reads them. The decision no longer
                             records them (see the third draw).
 =====  ===================  =========================================================
-
-An eqy proof of ``m18`` was tried on the follow-up module behind a wrapper that
-shows each payload only with its valid. Its partitioning step had not finished
-after 10 minutes on the 64-tracker arrays. Such reset-value rows also need the
-state after reset as the starting point, which eqy does not assume.
 
 =====  ========  ========  ============  ===============  =======================
 Row    Unit      Class     Operator      Result           Test that catches it
@@ -373,12 +400,12 @@ m14    lookup    datapath  next-enum     killed           lookup_unit
 m15    lookup    control   const-flip    killed           lookup_unit
 m16    lookup    datapath  const-flip    killed           lookup_unit
 m17    tracker   datapath  next-enum     killed           tracker_unit
-m18    tracker   datapath  const-flip    waived           none
+m18    tracker   datapath  const-flip    removed          line gone
 m19    tracker   control   const-flip    killed           tracker_unit
 m20    tracker   datapath  swap-arms     removed          line gone
 m21    tracker   control   const-flip    killed           tracker_fields
 m22    tracker   control   or-to-and     killed           tracker_unit
-m23    protocol  control   const-flip    waived           none
+m23    protocol  control   const-flip    removed          line gone
 m24    protocol  control   and-to-or     killed           top_random
 m25    protocol  datapath  next-enum     killed           lookup_unit
 m26    protocol  datapath  next-enum     killed           lookup_unit
@@ -392,7 +419,7 @@ m33    lookup    control   invert-if     killed           lookup_unit
 m34    evict     datapath  off-by-one    killed           top_races16
 m35    csr       datapath  invert-if     killed           top_errors
 m36    csr       control   const-flip    killed           top_random
-m37    tracker   datapath  const-flip    survived (sim)   none
+m37    tracker   datapath  const-flip    removed          line gone
 =====  ========  ========  ============  ===============  =======================
 
 The table was run once more on the sources of commit ``249bbb6``, after later
