@@ -479,11 +479,13 @@ and its source is awaited: a snooped core that has not yet answered and to
 which that tracker's snoop has left, the recorded owner for a region victim
 with the block's bit still pending and its BackInv sent (see "Snoops and
 acknowledgements"), or the requester for a CompAck not yet received. WbData is
-accepted only by an eviction or recovery tracker, never by a request tracker.
-InvAck is accepted only for an Inv or BackInv and must echo the mask of the
-snoop that its core received: zero for an Inv, the block's bit for the BackInv
-of a block victim in EM, the one block of a region victim's BackInv, and the
-recovered block or region for a recovery. FwdAck and FwdData are accepted only
+accepted only by an eviction or recovery tracker, never by a request tracker,
+and only for a block that a snoop of that tracker named: the block of a block
+victim, a block of a region victim whose BackInv has left, or a block of a
+recovery's mask. InvAck is accepted only for an Inv or BackInv and must echo
+the mask of the snoop that its core received: zero for an Inv, the block's bit
+for the BackInv of a block victim in EM, the one block of a region victim's
+BackInv, and the recovery mask for a recovery. FwdAck and FwdData are accepted only
 for a forward. Anything else is rejected. An Upgrade from the
 recorded owner is an Upgrade from a non-sharer (type 8).
 
@@ -543,7 +545,11 @@ below). Each core writes back every dirty block of
 the mask with WbData and then answers with one InvAck that echoes the address
 and the mask. The slice accepts a WbData of a recovery from a core that has
 not yet answered, after that core's BackInv has left, for any block of the
-mask, and writes it to the LLC. The lock is released after the 128th InvAck.
+mask as sent, and writes it to the LLC. A WbData for a block of the region
+that the mask leaves out is rejected as not expected (type 6), and its data is
+dropped. The slice keeps no record of the blocks already written back, so a
+second WbData for a block of the mask is accepted and written again. The lock
+is released after the 128th InvAck.
 Recovery BackInvs count in CNT_DIRINV.
 
 Other entries that track blocks of the recovered region (block entries and

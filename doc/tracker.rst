@@ -141,7 +141,9 @@ InvAck      region victim         source is the owner, address equal to the regi
 FwdAck      request with forward  pending and sent core, address equal
 FwdData     request with forward  pending and sent core, address equal
 WbData      block victim          pending and sent core, address equal
-WbData      recovery              pending and sent core, address in the locked block or region
+WbData      recovery              pending and sent core, address equal for a block, or for a
+                                  region, address in the 16-block group and its block set in
+                                  ``pending_blocks``
 WbData      region victim         source is the owner, address in the region's 16-block group, and
                                   that block still pending and sent
 CompAck     any                   CompAck due, source is the requester, address equal
@@ -155,6 +157,12 @@ source and address, one cycle later.
 
 A WbData is never accepted for a request tracker, because no snoop of a request
 asks for a writeback and the data would reach the LLC.
+
+A region recovery accepts WbData only for the blocks of its mask, not for every
+block of its lock. The blocks left out are tracked by other entries, and the
+recovery asks for none of their data.
+A recovery never clears ``pending_blocks``, so a second WbData for a block of
+the mask is accepted as long as its core has not sent its InvAck.
 
 Snoop reports
 -------------

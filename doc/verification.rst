@@ -250,7 +250,8 @@ it, one hot set, 3% hostile acknowledgements with a slow follow-up sink, and
 tracker pressure with long acknowledgements and most requests needing a way).
 The testbench runs the real pacer against the unit's recovery hold, and
 random traffic starts recoveries in slot 0 over whatever locks are active,
-except in the hot-set and pressure phases.
+except in the hot-set and pressure phases. Half of its region recoveries leave
+random blocks out of the mask, as when other entries track them.
 ``+test=directed`` or ``+test=random`` runs one half, ``+cycles=N`` sets the
 random length and ``+verbose`` prints every model event.
 
@@ -276,6 +277,11 @@ recovery at every region size     one BackInv per core with the block or region
 recovery hold                     no BackInv while an older request, region
                                   victim or recovery locks one of its blocks, no
                                   hold behind a younger victim
+recovery with a reduced mask      the BackInvs and the InvAck carry the reduced
+                                  mask, WbData accepted for blocks of the mask
+                                  (again for a block already written back) and
+                                  rejected, counted and logged for region blocks
+                                  left out of it
 early answers of a request        an InvAck, FwdAck or FwdData before its snoop
                                   report is rejected, the real one accepted
 answers marked early              rejected, counted and logged for a request, a

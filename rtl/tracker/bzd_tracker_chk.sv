@@ -401,7 +401,6 @@ module bzd_tracker_chk
     logic from_owner;
     logic same_block;
     logic same_group;
-    logic in_lock;
     logic one_open_block;
     logic result;
 
@@ -415,8 +414,6 @@ module bzd_tracker_chk
     from_owner = (a.src == entry.requester);
     same_block = (a.addr == entry.addr);
     same_group = ((a.addr >> 4) == (entry.addr >> 4));
-    in_lock = entry.region_lock ? ((a.addr >> entry.rlog) == (entry.addr >> entry.rlog)) :
-        same_block;
     one_open_block = ($countones(a.mask) == 1) && ((a.mask & ~open_blocks) == '0);
 
     result = 1'b0;
@@ -441,7 +438,9 @@ module bzd_tracker_chk
       OP_WBDATA: begin
         case (entry.kind)
           TRK_EVICT_BLOCK: result = snooped_core && same_block;
-          TRK_RECOVER: result = snooped_core && in_lock;
+          TRK_RECOVER:
+          result = snooped_core && (entry.region_lock ?
+              (same_group && entry.pending_blocks[a.addr[3:0]]) : same_block);
           TRK_EVICT_REGION: result = from_owner && same_group && open_blocks[a.addr[3:0]];
           default: result = 1'b0;
         endcase

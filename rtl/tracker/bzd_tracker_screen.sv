@@ -52,7 +52,6 @@ module bzd_tracker_screen
   bzd_trk_kind_e                    entry_kind;
   logic          [     BADDR_W-1:0] entry_addr;
   logic                             entry_region_lock;
-  logic          [      RLOG_W-1:0] entry_rlog;
   logic                             entry_backinv;
   bzd_opcode_e                      screen_opcode;
   logic          [      CORE_W-1:0] entry_requester;
@@ -66,13 +65,13 @@ module bzd_tracker_screen
   logic                             is_forward;
   logic                             is_region_victim;
   logic                             addr_block;
-  logic                             addr_region;
   logic                             addr_group;
   logic          [GROUP_BLOCKS-1:0] own_bit;
   logic          [GROUP_BLOCKS-1:0] entry_recover_mask;
   logic                             mask_as_sent;
   logic                             mask_one_open;
   logic                             wb_block_open;
+  logic                             recover_block;
   logic                             take_invack;
   logic                             take_region_invack;
   logic                             take_forward;
@@ -133,7 +132,6 @@ module bzd_tracker_screen
   assign entry_kind = bzd_trk_kind_e'(trk[ack.tracker].kind);
   assign entry_addr = trk[ack.tracker].addr;
   assign entry_region_lock = trk[ack.tracker].region_lock;
-  assign entry_rlog = trk[ack.tracker].rlog;
   assign entry_backinv = backinv_sent[ack.tracker];
   assign entry_requester = trk[ack.tracker].requester;
   assign entry_follow = bzd_follow_e'(trk[ack.tracker].follow);
@@ -149,7 +147,6 @@ module bzd_tracker_screen
   // Compare addresses
   assign addr_group = (ack.addr[BADDR_W-1:BLOCK_INDEX_W] == entry_addr[BADDR_W-1:BLOCK_INDEX_W]);
   assign addr_block = (ack.addr == entry_addr);
-  assign addr_region = bzd_region_hit(ack.addr, entry_addr, bzd_region_care(entry_rlog));
 
   // Rebuild the mask that the snoop carried
   assign own_bit = GROUP_BLOCKS'(1) << entry_addr[BLOCK_INDEX_W-1:0];
@@ -166,13 +163,16 @@ module bzd_tracker_screen
   assign mask_one_open = (ack.mask != '0) && ((ack.mask & (ack.mask - 1'b1)) == '0) &&
       ((ack.mask & ~entry_blocks) == '0);
   assign wb_block_open = entry_blocks[ack.addr[BLOCK_INDEX_W-1:0]];
+  assign recover_block = entry_recover_mask[ack.addr[BLOCK_INDEX_W-1:0]];
 
   // Screen each message type
   assign take_invack = !is_region_victim && !is_forward && core_pending && addr_block && mask_as_sent;
   assign take_region_invack = is_region_victim && is_owner && addr_block && mask_one_open;
   assign take_forward = is_forward && core_pending && addr_block;
+  // A region recovery takes WbData only for the blocks of its mask, which leaves out the blocks
+  // that other entries track
   assign take_wbdata = !is_request && !is_region_victim && core_pending &&
-      (entry_region_lock ? addr_region : addr_block);
+      (entry_region_lock ? addr_group && recover_block : addr_block);
   assign take_region_wbdata = is_region_victim && is_owner && addr_group && wb_block_open;
   assign take_compack = compack_due[ack.tracker] && is_owner && addr_block;
 

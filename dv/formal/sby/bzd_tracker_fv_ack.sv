@@ -38,7 +38,6 @@ module bzd_tracker_fv_ack
   logic                              from_owner;
   logic                              same_block;
   logic                              same_group;
-  logic                              in_lock;
   logic           [GROUP_BLOCKS-1:0] own_block;
   logic                              one_open_block;
   logic           [GROUP_BLOCKS-1:0] reported_blocks;
@@ -76,9 +75,6 @@ module bzd_tracker_fv_ack
   assign from_owner = ack_msg.src == entry.requester;
   assign same_block = ack_msg.addr == entry.addr;
   assign same_group = (ack_msg.addr >> 4) == (entry.addr >> 4);
-  assign in_lock = entry.region_lock ?
-      ((ack_msg.addr >> entry.rlog) == (entry.addr >> entry.rlog)) :
-      same_block;
 
   // Rebuild the masks that the snoops carried
   always_comb begin
@@ -119,7 +115,9 @@ module bzd_tracker_fv_ack
       OP_WBDATA: begin
         case (entry.kind)
           TRK_EVICT_BLOCK: awaited = from_snooped_core && same_block;
-          TRK_RECOVER: awaited = from_snooped_core && in_lock;
+          TRK_RECOVER:
+          awaited = from_snooped_core && (entry.region_lock ?
+              (same_group && entry.pending_blocks[ack_msg.addr[3:0]]) : same_block);
           TRK_EVICT_REGION:
           awaited = from_owner && same_group && open_blocks[ack_msg.addr[3:0]];
           default: awaited = 1'b0;

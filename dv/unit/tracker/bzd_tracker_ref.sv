@@ -246,19 +246,6 @@ package bzd_tracker_ref_pkg;
       return a_first < b_first + b_size && b_first < a_first + a_size;
     endfunction
 
-    // Blocks of the lock within its 16-block group, the mask of a recovery BackInv
-    function bit [GROUP_BLOCKS-1:0] lock_mask(bzd_trk_alloc_t d);
-      longint first, size;
-      longint group_first;
-      bit [GROUP_BLOCKS-1:0] mask = '0;
-      lock_span(d, first, size);
-      group_first = longint'(d.addr) - (longint'(d.addr) % GROUP_BLOCKS);
-      for (int b = 0; b < GROUP_BLOCKS; b++) begin
-        if (group_first + b >= first && group_first + b < first + size) mask[b] = 1'b1;
-      end
-      return mask;
-    endfunction
-
     // A recovery waits for the trackers that locked one of its blocks before it
     function bit recovery_blocked(int id);
       for (int other = 0; other < NUM_TRACKERS; other++) begin
@@ -306,11 +293,9 @@ package bzd_tracker_ref_pkg;
     function bit screen(bzd_ack_t a);
       tracker_t t;
       bit address_ok;
-      bit [GROUP_BLOCKS-1:0] own_bit;
       t = trk[a.tracker];
       if (!t.active || !t.gen_known || a.gen != t.gen) return 0;
       address_ok = (a.addr == t.data.addr);
-      own_bit = GROUP_BLOCKS'(1) << t.data.addr[3:0];
       case (a.opcode)
         OP_COMPACK:
         return t.data.kind == TRK_REQ && t.data.expect_compack && !t.compack_seen && a.src == t.data.requester &&
@@ -329,11 +314,11 @@ package bzd_tracker_ref_pkg;
             return a.src == t.data.requester && address_ok && $countones(
                 a.mask
             ) == 1 && (a.mask & t.pending_blocks & t.sent_blocks) != 0;
+            // A recovery's InvAck echoes the mask that it was allocated with, which leaves out
+            // the blocks of the region that other entries track
             default:
             return t.pending_cores[a.src] && t.sent_cores[a.src] && address_ok &&
-                a.mask == (t.data.region_lock ? bzd_region_mask(
-                t.data.addr, t.data.rlog
-            ) : own_bit);
+                a.mask == t.data.pending_blocks;
           endcase
         end
         OP_FWDACK, OP_FWDDATA:
@@ -348,10 +333,11 @@ package bzd_tracker_ref_pkg;
             ) == bzd_group_base(
                 t.data.addr
             ) && t.pending_blocks[a.addr[3:0]] && t.sent_blocks[a.addr[3:0]];
+            // Any block of the recovery mask, written back or not, and no other block of the region
             TRK_RECOVER:
-            return t.pending_cores[a.src] && t.sent_cores[a.src] && (t.data.region_lock ? same_region(
-                a.addr, t.data.addr, t.data.rlog
-            ) : address_ok);
+            return t.pending_cores[a.src] && t.sent_cores[a.src] && (t.data.region_lock ?
+                bzd_group_base(a.addr) == bzd_group_base(t.data.addr) &&
+                t.data.pending_blocks[a.addr[3:0]] : address_ok);
             default: return 0;
           endcase
         end
@@ -997,7 +983,7 @@ package bzd_tracker_ref_pkg;
                           s.pace_msg.gen));
         return;
       end
-      mask = lock_mask(trk[id].data);
+      mask = trk[id].data.pending_blocks;
       check(!recovery_blocked(id), c, $sformatf(
             "recovery %0d sends a BackInv while an older lock on its blocks is active", id));
       check(c - trk[id].alloc_cycle >= 511, c, $sformatf(

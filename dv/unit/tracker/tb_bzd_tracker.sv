@@ -79,17 +79,8 @@ module tb_bzd_tracker;
 
   assign recover_alloc = srch.alloc_valid[0] && (srch.alloc_data[0].kind == TRK_RECOVER);
 
-  always_comb begin
-    recover_mask = '0;
-    for (int b = 0; b < GROUP_BLOCKS; b++) begin
-      if (srch.alloc_data[0].region_lock) begin
-        recover_mask[b] = ((b >> srch.alloc_data[0].rlog) ==
-                           (int'(srch.alloc_data[0].addr[3:0]) >> srch.alloc_data[0].rlog));
-      end else begin
-        recover_mask[b] = (b == int'(srch.alloc_data[0].addr[3:0]));
-      end
-    end
-  end
+  // Pace the mask that the recovery is allocated with, as the eviction unit does
+  assign recover_mask = srch.alloc_data[0].pending_blocks;
 
   bzd_evict_pacer u_pacer (
       .clk            (clk),

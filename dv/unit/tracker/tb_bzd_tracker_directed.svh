@@ -1046,6 +1046,7 @@ task automatic run_directed();
   case_recovery();
   case_recovery_sizes();
   case_recovery_hold();
+  case_recovery_reduced_mask();
   case_park_after_retire();
   case_wake();
   case_oldest_first();

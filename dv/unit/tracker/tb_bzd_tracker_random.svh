@@ -520,6 +520,12 @@ task automatic recover_lookup(lookup_t l);
   d.pending_cores = '1;
   d.pending_blocks = recover_blocks(d);
   d.count = PENDING_W'(NUM_CORES);
+
+  // Leave blocks out of a region's mask at times, as when other entries track them
+  if (d.region_lock && $urandom_range(1)) begin
+    bit [GROUP_BLOCKS-1:0] kept = d.pending_blocks & GROUP_BLOCKS'($urandom());
+    d.pending_blocks = (kept != '0) ? kept : d.pending_blocks & ~(d.pending_blocks - 1'b1);
+  end
   w = wait_on(WAIT_TRACKER, srch.alloc_tid[0], srch.alloc_gen[0], l.set);
   recent_alloc[1] = recent_alloc[0];
   recent_alloc_valid[1] = recent_alloc_valid[0];

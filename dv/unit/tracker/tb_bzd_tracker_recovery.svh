@@ -276,3 +276,55 @@ task automatic case_recovery_hold();
              "CompAck of the request on another region");
   settle();
 endtask
+
+// A region recovery whose mask leaves out blocks that other entries track takes WbData only for
+// the blocks of its mask. A block of the mask may be written back again before the InvAck.
+task automatic case_recovery_reduced_mask();
+  int tid;
+  int from;
+  int first_cycle;
+  int last_cycle;
+  int rejected_before;
+  bit [GEN_W-1:0] gen;
+  bit [BADDR_W-1:0] base = block_addr(3, 5, 0, 3'd3);
+  bit [GROUP_BLOCKS-1:0] region_mask = expected_mask(base, 1, 3'd3);
+  bit [GROUP_BLOCKS-1:0] tracked = (GROUP_BLOCKS'(1) << (base[3:0] + 1)) |
+      (GROUP_BLOCKS'(1) << (base[3:0] + 4));
+  bit [GROUP_BLOCKS-1:0] mask = region_mask & ~tracked;
+  bzd_trk_alloc_t d = recover_alloc_of(base, 1, 3'd3, test_set(3));
+  $display("case: region recovery with blocks left out of its mask");
+  auto_report = 1;
+  d.pending_blocks = mask;
+
+  // Send the reduced mask to every core
+  from = pace_log.size();
+  s5_alloc(d, tid, gen);
+  expect_backinvs(tid, gen, from, base, mask, RECOVER_DELAY_MAX + 400, first_cycle, last_cycle);
+  while (report_queue.size() != 0) @(negedge clk);
+  repeat (2) @(negedge clk);
+
+  // Take blocks of the mask, again if repeated, and refuse the blocks left out
+  rejected_before = model.stat_rejected;
+  expect_ack(make_ack(OP_WBDATA, 9, tid, gen, base | BADDR_W'(2), '0, 0), 1,
+             "reduced recovery: WbData of a block of the mask");
+  expect_ack(make_ack(OP_WBDATA, 9, tid, gen, base | BADDR_W'(1), '0, 0), 0,
+             "reduced recovery: WbData of a block that another entry tracks");
+  expect_ack(make_ack(OP_WBDATA, 9, tid, gen, base | BADDR_W'(4), '0, 0), 0,
+             "reduced recovery: WbData of the other left-out block");
+  expect_ack(make_ack(OP_WBDATA, 9, tid, gen, base | BADDR_W'(2), '0, 0), 1,
+             "reduced recovery: second WbData of a block of the mask");
+  expect_ack(make_ack(OP_WBDATA, 10, tid, gen, base | BADDR_W'(7), '0, 0), 1,
+             "reduced recovery: WbData of the last block from another core");
+  expect_ack(make_ack(OP_WBDATA, 10, tid, gen, base | BADDR_W'(1), '0, 0), 0,
+             "reduced recovery: left-out block from another core");
+
+  // Refuse an InvAck that echoes the whole region
+  expect_ack(make_ack(OP_INVACK, 9, tid, gen, base, region_mask, 0), 0,
+             "reduced recovery: InvAck with the region's mask");
+  repeat (8) @(negedge clk);
+  directed_check(model.stat_rejected - rejected_before == 4, $sformatf(
+                 "reduced recovery: %0d answers rejected, expected 4",
+                 model.stat_rejected - rejected_before));
+  answer_recovery(tid, gen, base, mask, "reduced recovery");
+  settle();
+endtask
