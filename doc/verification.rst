@@ -483,6 +483,26 @@ simulators. ``bzd_trace_mon.sv`` is bound to ``bzd_lookup`` and passes every
 cycle's decision trace to the harness, which hands it to the model before the
 outbound messages and inbound acknowledgements of the same cycle.
 
+``bzd_slice_mon.sv`` is bound to ``bzd_ingress_rsp`` and measures response in
+over the whole run. The harness takes the maxima of every model that the run
+builds and prints them before the pass line, as
+``SLICE rsp_in_to_screen_max=<N> rsp_in_stall_max=<M>``, so that a regression
+can take the maximum over its runs. Cycles in reset are not counted, and a
+reset ends a stall and drops the answers still queued.
+
+===================== =========================================================
+Figure                Definition
+===================== =========================================================
+rsp_in_to_screen_max  Longest time in cycles from the cycle in which response
+                      in takes the last flit of an answer to the cycle in
+                      which the tracker accepts or rejects it. An answer
+                      screened in the next cycle counts 1. Messages that
+                      response in drops or rejects itself never reach the
+                      screen and are not counted.
+rsp_in_stall_max      Longest run of cycles in a row with ``rsp_in_valid``
+                      high and ``rsp_in_ready`` low.
+===================== =========================================================
+
 =========================== ======================================================
 Component                   Behaviour
 =========================== ======================================================

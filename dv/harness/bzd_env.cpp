@@ -36,6 +36,8 @@ const char* hostile_name(int kind) {
 namespace {
 
 Env* g_env = nullptr;
+int slice_to_screen_max = 0;
+int slice_stall_max = 0;
 
 Flit read_flit(const VlWide<4>& wide) {
   Flit flit = 0;
@@ -1349,7 +1351,17 @@ void Env::sample_raw(Vbzd_top& top) {
   }
 }
 
+void print_slice_measures() {
+  std::printf("SLICE rsp_in_to_screen_max=%d rsp_in_stall_max=%d\n", slice_to_screen_max, slice_stall_max);
+}
+
 }  // namespace bzd
+
+// Response-in maxima of one model, passed as it finishes
+void bzd_slice_measure(int to_screen, int stall) {
+  bzd::slice_to_screen_max = std::max(bzd::slice_to_screen_max, to_screen);
+  bzd::slice_stall_max = std::max(bzd::slice_stall_max, stall);
+}
 
 // Decision trace from the bound monitor
 void bzd_trace_event(int parked, int retried, int opcode, int src, int txn, long long addr, int buf_id, int set,

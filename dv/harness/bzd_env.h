@@ -272,6 +272,9 @@ enum HostileKind : int {
 };
 const char* hostile_name(int kind);
 
+// Response-in maxima over every model of the run, from the bound monitor
+void print_slice_measures();
+
 // ERR_INFO bits outside its fields, which read 0
 constexpr uint32_t kErrInfoZeroBits = 0xFFE0000Cu;
 

@@ -1262,6 +1262,7 @@ int main(int argc, char** argv) {
     std::printf("== %s %s\n", test.name, passed ? "PASS" : "FAIL");
     ok &= passed;
   }
+  bzd::print_slice_measures();
   std::printf("TEST %s %s seed %llu\n", ok ? "PASSED" : "FAILED", name.c_str(), (unsigned long long)seed);
   return ok ? 0 : 1;
 }

@@ -4,7 +4,8 @@ TOP_HARNESS_CPP := dv/model/bzd_ref_model.cpp dv/harness/bzd_env.cpp dv/harness/
   dv/harness/bzd_tests.cpp dv/harness/bzd_races.cpp dv/harness/bzd_ackdelay.cpp dv/harness/bzd_cover.cpp \
   dv/harness/bzd_murphi.cpp dv/harness/bzd_modes.cpp dv/harness/bzd_reset_tests.cpp dv/harness/bzd_compress.cpp \
   dv/harness/bzd_reg_cases.cpp dv/harness/bzd_ecc.cpp dv/harness/bzd_answers.cpp
-TOP_HARNESS_SOURCES := -f rtl/bzd_sim.f -f rtl/bzd.f -f rtl/bzd_chk.f dv/harness/bzd_trace_mon.sv
+TOP_HARNESS_SOURCES := -f rtl/bzd_sim.f -f rtl/bzd.f -f rtl/bzd_chk.f dv/harness/bzd_trace_mon.sv \
+  dv/harness/bzd_slice_mon.sv
 
 # Compile the generated design at -O1 (the -CFLAGS value wins over OPT_FAST and OPT_SLOW). It builds in about
 # three minutes on two jobs, and the runs are short enough that the lighter optimization does not matter.
