@@ -250,7 +250,8 @@ it, one hot set, 3% hostile acknowledgements with a slow follow-up sink, and
 tracker pressure with long acknowledgements and most requests needing a way).
 The testbench runs the real pacer against the unit's recovery hold, and
 random traffic starts recoveries in slot 0 over whatever locks are active,
-except in the hot-set and pressure phases.
+except in the hot-set and pressure phases. Half of its region recoveries leave
+random blocks out of the mask, as when other entries track them.
 ``+test=directed`` or ``+test=random`` runs one half, ``+cycles=N`` sets the
 random length and ``+verbose`` prints every model event.
 
@@ -276,6 +277,11 @@ recovery at every region size     one BackInv per core with the block or region
 recovery hold                     no BackInv while an older request, region
                                   victim or recovery locks one of its blocks, no
                                   hold behind a younger victim
+recovery with a reduced mask      the BackInvs and the InvAck carry the reduced
+                                  mask, WbData accepted for blocks of the mask
+                                  (again for a block already written back) and
+                                  rejected, counted and logged for region blocks
+                                  left out of it
 early answers of a request        an InvAck, FwdAck or FwdData before its snoop
                                   report is rejected, the real one accepted
 answers marked early              rejected, counted and logged for a request, a
@@ -479,6 +485,26 @@ The harness in ``dv/harness`` drives ``bzd_top`` from C++ under both
 simulators. ``bzd_trace_mon.sv`` is bound to ``bzd_lookup`` and passes every
 cycle's decision trace to the harness, which hands it to the model before the
 outbound messages and inbound acknowledgements of the same cycle.
+
+``bzd_slice_mon.sv`` is bound to ``bzd_ingress_rsp`` and measures response in
+over the whole run. The harness takes the maxima of every model that the run
+builds and prints them before the pass line, as
+``SLICE rsp_in_to_screen_max=<N> rsp_in_stall_max=<M>``, so that a regression
+can take the maximum over its runs. Cycles in reset are not counted, and a
+reset ends a stall and drops the answers still queued.
+
+===================== =========================================================
+Figure                Definition
+===================== =========================================================
+rsp_in_to_screen_max  Longest time in cycles from the cycle in which response
+                      in takes the last flit of an answer to the cycle in
+                      which the tracker accepts or rejects it. An answer
+                      screened in the next cycle counts 1. Messages that
+                      response in drops or rejects itself never reach the
+                      screen and are not counted.
+rsp_in_stall_max      Longest run of cycles in a row with ``rsp_in_valid``
+                      high and ``rsp_in_ready`` low.
+===================== =========================================================
 
 =========================== ======================================================
 Component                   Behaviour
