@@ -176,8 +176,14 @@ class RecoveryWatch {
     uint64_t first = 0;
     uint64_t last = 0;
     int invacks = 0;
+    CoreSet answered;
     uint64_t last_invack = 0;
     int wbdata = 0;
+
+    bool complete() const {
+      return backinvs == kCores && cores.count() == static_cast<size_t>(kCores) && !mixed && invacks == kCores &&
+             answered.count() == static_cast<size_t>(kCores);
+    }
   };
 
   explicit RecoveryWatch(Env& env) : env_(env) {
@@ -226,7 +232,10 @@ class RecoveryWatch {
                 std::to_string(first_recover));
     }
     if (rec.mask != mask) env_.fail(std::string(what) + ": recovery mask " + hex(rec.mask) + ", expected " + hex(mask));
-    if (rec.invacks != kCores) env_.fail(std::string(what) + ": " + std::to_string(rec.invacks) + " InvAcks accepted");
+    if (rec.invacks != kCores || rec.answered.count() != static_cast<size_t>(kCores)) {
+      env_.fail(std::string(what) + ": " + std::to_string(rec.invacks) + " InvAcks accepted from " +
+                std::to_string(rec.answered.count()) + " cores");
+    }
     if (wbdata >= 0 && rec.wbdata != wbdata) {
       env_.fail(std::string(what) + ": " + std::to_string(rec.wbdata) + " WbData accepted, expected " +
                 std::to_string(wbdata));
@@ -285,14 +294,20 @@ class RecoveryWatch {
     rec.last = env_.cycle();
   }
 
+  // Count answers only while the recovery still awaits some, and only those that echo its address and mask. A
+  // finished recovery stays here under its tracker and generation, and an eviction that later takes the same pair
+  // is answered under it too, so its InvAcks must not count.
   void response(const Message& msg, bool accepted) {
     auto found = backinvs.find({msg.tracker, msg.gen});
-    if (accepted && found != backinvs.end()) {
-      if (msg.opcode == OP_INVACK) {
-        ++found->second.invacks;
-        found->second.last_invack = env_.cycle();
+    if (accepted && found != backinvs.end() && found->second.invacks < kCores) {
+      Recovery& rec = found->second;
+      if (msg.opcode == OP_INVACK && msg.addr == rec.addr && msg.mask == rec.mask) {
+        ++rec.invacks;
+        rec.answered[msg.src] = true;
+        rec.last_invack = env_.cycle();
       }
-      if (msg.opcode == OP_WBDATA) ++found->second.wbdata;
+      bool in_mask = group_base(msg.addr) == group_base(rec.addr) && (block_bit(msg.addr) & rec.mask);
+      if (msg.opcode == OP_WBDATA && in_mask) ++rec.wbdata;
     }
     if (on_response) on_response(msg, accepted);
   }
@@ -1322,10 +1337,7 @@ class EccRandom {
     std::vector<RecoveryWatch::Recovery> all = watch_.finished;
     for (const auto& [key, rec] : watch_.backinvs) all.push_back(rec);
     for (const RecoveryWatch::Recovery& rec : all) {
-      if (rec.backinvs == kCores && rec.invacks == kCores && rec.cores.count() == static_cast<size_t>(kCores) &&
-          !rec.mixed) {
-        ++complete;
-      }
+      if (rec.complete()) ++complete;
     }
     std::printf("  %d lookups started a recovery, %d recoveries answered by every core, %d lookups reported a lost "
                 "key\n",
