@@ -1268,7 +1268,9 @@ with hostile messages at 1%. The mode, reset and six suite tests run at their
 own length. The regression was run once on the RTL of this release, by
 ``dv/scripts/regress`` on the harness that ``make regress`` builds, in three
 parts side by side (``top_random``, then the mode, reset and suite tests, then
-``top_ecc_random``), with 3 to 5 runs at a time.
+``top_ecc_random``), with 3 to 5 runs at a time. The ``top_ecc_random`` row
+comes from a second run, 3 at a time, after the harness's recovery watch was
+corrected as described below.
 
 ================== ====== ====== ====== =============================================
 Test               Runs   Passed Failed First error of each failed run
@@ -1284,10 +1286,8 @@ top_suite_r16      50     48     2      an acknowledgement accepted 513 and 514
                                         cycles after its grant
 top_suite_hash     50     50     0
 top_suite_nolazy   50     50     0
-top_ecc_random     50     12     38     25 an acknowledgement accepted up to 633
-                                        cycles after its snoop or grant, 13 the
-                                        count of recoveries answered by every core
-                                        differs from the lost bodies seen
+top_ecc_random     50     25     25     an acknowledgement accepted 512 to 633
+                                        cycles after its snoop or grant
 ================== ====== ====== ====== =============================================
 
 An earlier run of ``top_ecc_random`` found two faults, both fixed (design
@@ -1303,11 +1303,19 @@ cycles) was taken on response in 529 cycles after its ReadSend left, so the
 time was spent outside the slice, and the harness does not keep its LLC,
 mesh and cache delays within the bound at these lengths. Whether the slice
 also holds response in for long behind Writes under many recoveries has not
-been measured. The mismatch of recovery counts in ``top_ecc_random`` has not
-been diagnosed: the harness's recovery watch was corrected once for trackers
-and generations that recur in long runs, and one seed (103) still fails on it
-with 69 recoveries seen against 71. Both are listed in the README's known
-issues.
+been measured. The delays are listed in the README's known issues.
+
+Runs of ``top_ecc_random`` that ended with fewer recoveries answered by every
+core than lost bodies seen were a fault of the harness's recovery watch, which
+kept a finished recovery under its tracker and generation and counted every
+later answer under that pair. In seed 103, region evictions took the pairs of
+the recoveries of ``0x86ced28`` (tracker 30, generation 19, in cycle 49158) and
+``0x820a528`` (tracker 36, generation 33, in cycle 52780) again, and their
+owners' InvAcks raised those recoveries to 131 and 129 InvAcks, although every
+core had answered each of them once. The watch now counts an answer only while
+its recovery awaits answers and only when it echoes the recovery's address and
+mask, and in the second run every seed counted as many complete recoveries as
+lost bodies seen.
 
 Formal proofs
 -------------

@@ -192,11 +192,6 @@ and tools/README.rst names the tools that run each step.
   LLC, mesh and slow cores, which do not keep within the bound at these
   lengths. Whether the slice's response in adds to it under many recoveries
   has not been measured.
-- In `make regress`, 13 of 50 runs of `top_ecc_random` end with a count of
-  recoveries answered by every core that differs from the lost bodies seen
-  (69 against 71 in seed 103). The run drains, so no tracker is left waiting,
-  but the cause, in the harness's recovery watch or in the slice, has not been
-  found.
 - The harness answers requests that a new mapping sends to another home from a
   stand-in home that serves them from memory, so coherence at other homes is
   not modelled.
