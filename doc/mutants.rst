@@ -210,6 +210,31 @@ as before, since the reset branch only repeated the gating of
 edge. After a reset of one cycle they can hold any value in the first cycle
 after it, when no lookup is in S3.
 
+Fourth draw
+-----------
+
+Every remaining row's line was still in the sources after the resets above
+were removed and later design changes were merged. ``dv/mutants/draw --seed
+brazos-dir-mutants-5 --fill 30`` then added ``m38`` to ``m40`` from 2,072
+eligible lines (sources digest ``34434042c373``). The three rows were run one
+at a time, and each was killed by the first seed of its test under the
+simulator.
+
+=====  ==============  =============================================  ======
+Row    Test            What fails                                     Time
+=====  ==============  =============================================  ======
+m38    top_random      The response-in event ring starts writing at    89 s
+                       its last slot, and the ingress checker's
+                       ``a_event_shadow`` assertion fails.
+m39    tracker_unit    The search counts an idle tracker with the      9 s
+                       same address as a block lock, and the
+                       reference model reports an unexpected block
+                       hit.
+m40    top_random      Snoop out sends the pacer's BackInv but the     11 s
+                       pacer never sees it taken, so the BackInv
+                       repeats and the reference model rejects it.
+=====  ==============  =============================================  ======
+
 The table
 ---------
 
@@ -419,6 +444,9 @@ m33    lookup    control   invert-if     killed           lookup_unit
 m34    evict     datapath  off-by-one    killed           top_races16
 m35    csr       datapath  invert-if     killed           top_errors
 m36    csr       control   const-flip    killed           top_random
+m38    ingress   datapath  const-flip    killed           top_random
+m39    tracker   datapath  and-to-or     killed           tracker_unit
+m40    protocol  control   stuck-valid   killed           top_random
 m37    tracker   datapath  const-flip    removed          line gone
 =====  ========  ========  ============  ===============  =======================
 
