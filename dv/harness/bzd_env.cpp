@@ -38,6 +38,8 @@ namespace {
 Env* g_env = nullptr;
 int slice_to_screen_max = 0;
 int slice_stall_max = 0;
+int llc_wait_max = 0;
+int llc_waits_over_bound = 0;
 
 Flit read_flit(const VlWide<4>& wide) {
   Flit flit = 0;
@@ -1353,6 +1355,7 @@ void Env::sample_raw(Vbzd_top& top) {
 
 void print_slice_measures() {
   std::printf("SLICE rsp_in_to_screen_max=%d rsp_in_stall_max=%d\n", slice_to_screen_max, slice_stall_max);
+  std::printf("LLC llc_req_wait_max=%d llc_req_waits_over_bound=%d\n", llc_wait_max, llc_waits_over_bound);
 }
 
 }  // namespace bzd
@@ -1361,6 +1364,12 @@ void print_slice_measures() {
 void bzd_slice_measure(int to_screen, int stall) {
   bzd::slice_to_screen_max = std::max(bzd::slice_to_screen_max, to_screen);
   bzd::slice_stall_max = std::max(bzd::slice_stall_max, stall);
+}
+
+// Longest LLC command wait of one model, and its commands held past the bound
+void bzd_llc_measure(int wait_max, int over_bound) {
+  bzd::llc_wait_max = std::max(bzd::llc_wait_max, wait_max);
+  bzd::llc_waits_over_bound += over_bound;
 }
 
 // Decision trace from the bound monitor
