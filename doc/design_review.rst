@@ -765,3 +765,56 @@ default length. Two faults were found, and both are fixed.
        (``pre_ue``), and the checker leaves them out of the fold-candidate
        assertion.
      - ``top_ecc_random`` (seed 102)
+
+Slice's share of the screening bound
+------------------------------------
+
+The specification required every acknowledgement to be screened within 511
+cycles of its snoop or grant and left the whole bound to the mesh and the
+cores, while the slice itself could hold an answer at response in for as long
+as the LLC bank stalled. ``held_answers`` in ``top_errors``, which stops the
+LLC port on purpose, measured 167 cycles from an answer's last flit to its
+screening and a run of 109 cycles with ``rsp_in_ready`` low. The slice's part
+was worked out from the RTL and needed no change to it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - An answer waits in the four-entry response-in event queue behind three
+       data messages, each of which waits for room in the two-entry Write
+       queue. The LLC port sends those Writes round robin with decisions,
+       follow-ups and a Flush, and nothing bounded how long the LLC bank
+       holds ``llc_req_ready`` low. Neither the screening delay nor the
+       stall of response in had a limit, so the mesh and the cores could not
+       know their own share of the 511 cycles.
+     - major
+     - The LLC bank must take every command within 4 stall cycles, and the
+       511 cycles are split into 384 for the mesh and the cores, 40 for a
+       stall of the first flit, 4 for the further flits of a data message and
+       80 for screening (interface specification, "Ports" and "Tracker id and
+       generation"). With the bank at its bound each command takes at most 5
+       cycles. An acknowledgement waits for at most 5 Writes (2 queued and 3
+       from the data messages ahead of it), the first behind a Flush, a
+       decision and a follow-up and each later one behind a decision and a
+       follow-up. That makes 16 commands, the first offered in the cycle
+       before the last flit, and the acknowledgement leaves the queue 2 cycles
+       after the last Write, at most 80 cycles after the last flit. A full
+       event queue refuses flits until its head leaves and for one cycle more.
+       An acknowledgement at the head waits for at most 2 queued Writes, 7
+       commands in all, which keeps the stall to 36 cycles. A data message at
+       the head waits for one Write only, and no response buffer runs out
+       while the event queue has room (8 buffers against at most 3 queued
+       messages, 2 queued Writes and 2 being freed).
+     - ``bzd_slice_mon.sv`` checks both figures for every answer and stall of
+       every top-level test and excuses an excess only where the LLC bank
+       broke its bound, which it reports. ``top_random`` (seeds 1 to 4),
+       ``top_storm``, ``top_throughput`` and ``top_ecc_recovery`` measured at
+       most 9 cycles to screening and a stall of 6, with the harness's random
+       LLC bank, which held single commands up to 7 cycles.

@@ -69,6 +69,18 @@ pulses ``buf_if.sent_valid``. A stale PutM's buffer (``egr.drop_valid``) waits
 in a queue of eight, one per request buffer, and is freed in a cycle without a
 Write free.
 
+The port serves decisions, follow-ups and Writes of response data round robin.
+A Flush is offered only while none of them waits and every WriteDone is back,
+but once offered it keeps the grant until the bank takes it. While Writes wait,
+at most a decision and a follow-up go between two of them, and at most a Flush,
+a decision and a follow-up go ahead of the first. Each waiting Write therefore
+leaves no later than the third command after the Write before it, and each
+command takes no longer than the LLC bank's bound allows (interface
+specification, "Ports"). The trackers are always ready for an acknowledgement,
+so these Writes are all that an answer waits for at response in. The
+interface specification's screening and stall figures follow from them, as
+the design review works out under "Slice's share of the screening bound".
+
 ``llc_rsp_ready`` is high whenever ``rst_n`` is high. The unit counts the Writes
 that still wait for their WriteDone. FlushDone is accepted and has no other
 effect here.

@@ -98,6 +98,12 @@ The mesh and the LLC bank must accept every response the slice sends them
 (snoop out and response out never stall beyond the credits, and
 ``llc_rsp_ready`` is held high by the slice outside reset).
 
+The LLC bank must accept every command no later than 4 cycles after the cycle
+in which the slice first offers it, so ``llc_req_ready`` is low for at most 4
+cycles in a row while ``llc_req_valid`` is high. The slice's share of the
+acknowledgement delay bound (see "Tracker id and generation") holds only while
+the bank keeps this bound.
+
 Flits
 -----
 
@@ -290,10 +296,37 @@ screened before the cycle after the decision. A generation can therefore recur
 no sooner than 512 cycles after its previous use began.
 Screening tells the uses of a tracker apart only if every acknowledgement
 (InvAck, FwdAck, FwdData, WbData and CompAck) is screened no later than 511
-cycles after the snoop or grant that it answers left the slice. The mesh and
-the cores must return acknowledgements within this bound. The slice screens an
-acknowledgement in the cycle after response in takes its last flit, or later
-while earlier messages wait ahead of it.
+cycles after the snoop or grant that it answers left the slice. The 511 cycles
+are shared between the mesh and the cores on one side and the slice on the
+other, as the table below gives them. The first share starts in the cycle in
+which the snoop or grant leaves the slice, and each of the others where the one
+before it ends.
+
+=============================== ====== ==============================================
+Share                           Cycles Ends when
+=============================== ====== ==============================================
+Mesh and cores                  384    the first flit of the acknowledgement is valid
+                                       on response in
+Response in holds off the flit  40     response in takes the first flit
+Further flits of a data message 4      response in takes the last flit
+Screening                       80     the tracker screens the message
+=============================== ====== ==============================================
+
+The slice keeps its shares while the LLC bank keeps its bound (see "Ports").
+The share of response in bounds every run of cycles with ``rsp_in_valid`` high
+and ``rsp_in_ready`` low, and once response in has taken the head of a data
+message it takes each further flit in the cycle in which it is offered. A
+message is screened in the cycle after response in takes its last flit when
+nothing waits ahead of it, and within the screening share in any case. The
+mesh must offer the flits of a data message in consecutive cycles, or the gaps
+count against its own share.
+
+Time that an acknowledgement spends in the mesh behind earlier messages counts
+against the mesh and the cores, also while response in holds those messages
+off. Response in takes FwdData and WbData only as fast as their Writes leave
+the LLC port. With ReadSends and follow-ups waiting as well and a bank at its
+bound, that can be one Write in 15 cycles, so a burst of data messages uses up
+part of the mesh's share.
 
 Snoops and acknowledgements
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -486,25 +486,41 @@ simulators. ``bzd_trace_mon.sv`` is bound to ``bzd_lookup`` and passes every
 cycle's decision trace to the harness, which hands it to the model before the
 outbound messages and inbound acknowledgements of the same cycle.
 
-``bzd_slice_mon.sv`` is bound to ``bzd_ingress_rsp`` and measures response in
-over the whole run. The harness takes the maxima of every model that the run
-builds and prints them before the pass line, as
-``SLICE rsp_in_to_screen_max=<N> rsp_in_stall_max=<M>``, so that a regression
+``bzd_slice_mon.sv`` is bound to ``bzd_top`` and measures response in and the
+LLC request port over the whole run. The harness takes the maxima of every
+model that the run builds and prints them before the pass line, as
+``SLICE rsp_in_to_screen_max=<N> rsp_in_stall_max=<M>`` and
+``LLC llc_req_wait_max=<W> llc_req_waits_over_bound=<C>``, so that a regression
 can take the maximum over its runs. Cycles in reset are not counted, and a
 reset ends a stall and drops the answers still queued.
 
-===================== =========================================================
-Figure                Definition
-===================== =========================================================
-rsp_in_to_screen_max  Longest time in cycles from the cycle in which response
-                      in takes the last flit of an answer to the cycle in
-                      which the tracker accepts or rejects it. An answer
-                      screened in the next cycle counts 1. Messages that
-                      response in drops or rejects itself never reach the
-                      screen and are not counted.
-rsp_in_stall_max      Longest run of cycles in a row with ``rsp_in_valid``
-                      high and ``rsp_in_ready`` low.
-===================== =========================================================
+The monitor also checks the slice's shares of the acknowledgement delay bound
+(interface specification, "Tracker id and generation"). An answer screened
+later after its last flit than the screening share allows, or a stall of
+response in longer than its share, fails the run with ``$error``, unless the
+LLC bank held a command past its bound (interface specification, "Ports")
+during that time. Such an excess is excused and printed as a ``slice
+monitor:`` line, and a model whose bank broke the bound prints how often it
+did when it ends. The random LLC bank of the harness lowers ``llc_req_ready``
+at random in each cycle, so it breaks the bound now and then, and
+``held_answers`` stops it on purpose.
+
+========================= =====================================================
+Figure                    Definition
+========================= =====================================================
+rsp_in_to_screen_max      Longest time in cycles from the cycle in which
+                          response in takes the last flit of an answer to the
+                          cycle in which the tracker accepts or rejects it. An
+                          answer screened in the next cycle counts 1. Messages
+                          that response in drops or rejects itself never reach
+                          the screen and are not counted.
+rsp_in_stall_max          Longest run of cycles in a row with ``rsp_in_valid``
+                          high and ``rsp_in_ready`` low.
+llc_req_wait_max          Longest run of cycles in a row with ``llc_req_valid``
+                          high and ``llc_req_ready`` low.
+llc_req_waits_over_bound  Commands held past the LLC bank's bound, summed over
+                          the models of the run.
+========================= =====================================================
 
 =========================== ======================================================
 Component                   Behaviour
