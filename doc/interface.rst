@@ -305,7 +305,7 @@ before it ends.
 =============================== ====== ==============================================
 Share                           Cycles Ends when
 =============================== ====== ==============================================
-Mesh and cores                  384    the first flit of the acknowledgement is valid
+Mesh, cores and LLC bank        384    the first flit of the acknowledgement is valid
                                        on response in
 Response in holds off the flit  40     response in takes the first flit
 Further flits of a data message 4      response in takes the last flit
@@ -319,14 +319,15 @@ message it takes each further flit in the cycle in which it is offered. A
 message is screened in the cycle after response in takes its last flit when
 nothing waits ahead of it, and within the screening share in any case. The
 mesh must offer the flits of a data message in consecutive cycles, or the gaps
-count against its own share.
+count against the first share.
 
-Time that an acknowledgement spends in the mesh behind earlier messages counts
-against the mesh and the cores, also while response in holds those messages
-off. Response in takes FwdData and WbData only as fast as their Writes leave
+The LLC bank takes part in the first share only for a CompAck that answers
+the Data of a ReadSend, which the bank sends. Time that an acknowledgement
+spends in the mesh behind earlier messages counts against the first share,
+also while response in holds those messages off. Response in takes FwdData and WbData only as fast as their Writes leave
 the LLC port. With ReadSends and follow-ups waiting as well and a bank at its
 bound, that can be one Write in 15 cycles, so a burst of data messages uses up
-part of the mesh's share.
+part of the first share.
 
 Snoops and acknowledgements
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
