@@ -207,10 +207,12 @@ class HeldAnswers {
   // Stop the LLC port, so that a Write waits there and everything behind its data waits at response in
   void stall_llc() {
     env_.knobs.llc_ready_rate = 0.0;
+    env_.knobs.llc_stall_bound = -1;
     std::printf("  cycle %llu: LLC port stopped\n", (unsigned long long)env_.cycle());
   }
   void release_llc() {
     env_.knobs.llc_ready_rate = 1.0;
+    env_.knobs.llc_stall_bound = 4;
     released_ = env_.cycle();
     std::printf("  cycle %llu: LLC port released\n", (unsigned long long)env_.cycle());
   }

@@ -408,6 +408,12 @@ void Env::drive_inputs() {
 
   // LLC bank
   llc_ready_ = !in_reset_ && chance(knobs.llc_ready_rate);
+
+  // Accept a command that has been refused for the bound's number of cycles
+  if (!in_reset_ && knobs.llc_stall_bound >= 0 && llc_valid_prev_ &&
+      cycle_ - llc_valid_since_ >= static_cast<uint64_t>(knobs.llc_stall_bound)) {
+    llc_ready_ = true;
+  }
   top.llc_req_ready = llc_ready_;
   top.llc_rsp_valid = !in_reset_ && llc.response_valid();
   top.llc_rsp_op = llc.response_valid() ? llc.response().first : 0;

@@ -51,6 +51,9 @@ struct Knobs {
 
   // LLC bank
   double llc_ready_rate = 1.0;
+  // Longest run of cycles that the bank refuses one command (interface specification, "Ports"). A test that
+  // stops the port on purpose sets it negative.
+  int llc_stall_bound = 4;
   int llc_latency_min = 8;
   int llc_latency_max = 16;
 
