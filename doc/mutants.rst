@@ -235,6 +235,15 @@ m40    top_random      Snoop out sends the pacer's BackInv but the     11 s
                        repeats and the reference model rejects it.
 =====  ==============  =============================================  ======
 
+Every row of the table was then run on the sources of commit ``e3f1ce1``,
+after the seven named tests had passed there unmutated under both simulators.
+The rows ran two at once with a warm compiler cache and took 455 s of row time
+and 236 s of wall-clock time. All 30 were killed by the first seed under the
+simulator, in 1 to 37 s each. After a later change to the harness's LLC bank
+and slice monitor (commit ``1a3a66e``), the ten rows of top-level tests were
+run once more against fresh unmutated results of their tests, and all ten
+were killed again (240 s of row time, 160 s of wall-clock time).
+
 The table
 ---------
 
