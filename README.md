@@ -157,10 +157,6 @@ and tools/README.rst names the tools that run each step.
 
 ## Known issues
 
-- The mutant `m37`, drawn when the line of `m20` went away, survives: it
-  changes only the reset value of a register of the tracker search that is
-  loaded again before any lookup reads it. No equivalence proof has been run,
-  and both waivers of the mutant table are taken (doc/mutants.rst).
 - A Put waits behind a GetS, GetM or Upgrade that request in holds for a
   tracker credit, so its first flit can come later than 8 cycles while every
   tracker is in use (design review C7).
@@ -176,15 +172,16 @@ and tools/README.rst names the tools that run each step.
 - A word with a hard fault in its key copies keeps its set from flushing that
   way, so lost keys can outlast a mode change. Several lost keys in one set are
   invalidated one per lookup, and each lookup counts them again.
-- A recovery accepts WbData for any block of its region, where the
-  specification accepts it only for the blocks of the mask. A legal core
-  writes back only blocks of the mask, but a hostile core that answers a
-  recovery BackInv can write any block of the recovered region to the LLC,
-  including one that another entry tracks. The specification gives no bound
-  for many overlapping recoveries within the storm bound of 4,000 cycles.
-- A lookup that invalidates a lost key and recovers a lost body in one
-  decision counts both errors in the error log but keeps only the lost key's
-  record, so the address of that recovery is in no error-log record.
+- A recovery takes WbData for a block of its mask until that core's InvAck,
+  and every copy is written to the LLC, as the specification allows. The slice
+  keeps no record of which blocks a recovery has already written back.
+- The slice's share of the 511-cycle acknowledgement bound (80 cycles to
+  screening and 40 of stall on response in, with the LLC bank accepting every
+  command within 4 cycles) is derived from the RTL by reading and checked in
+  simulation by the slice monitor. It is not proved. A burst of FwdData and
+  WbData can slow response in to about one data message every 15 cycles while
+  ReadSends and follow-ups share the LLC port, and that wait counts against
+  the mesh's share.
 - In `make regress`, 15 of 350 runs of `top_random` and the suites and 25 of
   50 runs of `top_ecc_random` fail because an acknowledgement is taken more
   than 511 cycles after its snoop or grant (up to 545 cycles, and 633 with
