@@ -51,6 +51,36 @@ int64_t AckDelay::accepted(uint64_t cycle, const Message& msg) {
   return static_cast<int64_t>(delay);
 }
 
+bool AckDelay::origin(const Message& msg, uint64_t* cycle) const {
+  switch (msg.opcode) {
+    case OP_INVACK:
+    case OP_FWDACK: {
+      auto it = snoops_.find({msg.tracker, msg.gen, msg.src, msg.addr, msg.mask});
+      if (it == snoops_.end()) return false;
+      *cycle = it->second;
+      return true;
+    }
+    case OP_COMPACK: {
+      auto it = grants_.find({msg.tracker, msg.gen});
+      if (it == grants_.end()) return false;
+      *cycle = it->second;
+      return true;
+    }
+    case OP_WBDATA:
+    case OP_FWDDATA: {
+      bool found = false;
+      for (auto it = snoops_.lower_bound({msg.tracker, msg.gen, msg.src, 0, 0}); it != snoops_.end(); ++it) {
+        const auto& [tracker, gen, core, addr, mask] = it->first;
+        if (tracker != msg.tracker || gen != msg.gen || core != msg.src) break;
+        if (!found || it->second < *cycle) *cycle = it->second;
+        found = true;
+      }
+      return found;
+    }
+    default: return false;
+  }
+}
+
 void AckDelay::report() const {
   std::printf("  longest acknowledgement delay %llu cycles over %llu acknowledgements, %llu allowed (%s)\n",
               static_cast<unsigned long long>(longest_), static_cast<unsigned long long>(measured_),

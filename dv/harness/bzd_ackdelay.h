@@ -15,8 +15,13 @@ namespace bzd {
 // generation screening holds (interface specification, "Tracker id and generation")
 constexpr uint64_t kAckDelayLimit = 511;
 
+// Latest arrival at the response port that the mesh allows an acknowledgement, counted like the limit above. The
+// 32 cycles between the two cover the wait at response in behind messages that are due earlier and while the slice
+// holds rsp_in_ready low.
+constexpr uint64_t kAckArrivalLimit = 479;
+
 // Longest extra mesh delay that a test gives one core's acknowledgements to hold a lock, which stays within the
-// limit above together with the LLC and mesh latencies of the directed tests
+// arrival limit above together with the LLC and mesh latencies of the directed tests
 constexpr int kLongestHold = 400;
 
 class AckDelay {
@@ -26,6 +31,10 @@ class AckDelay {
 
   // Returns the delay of an accepted acknowledgement, or -1 when it answers nothing that was timed
   int64_t accepted(uint64_t cycle, const Message& msg);
+
+  // Finds the cycle in which the snoop or grant that a response answers left the slice. WbData and FwdData take
+  // that of the snoop that they answer before its acknowledgement.
+  bool origin(const Message& msg, uint64_t* cycle) const;
 
   uint64_t longest() const { return longest_; }
   const std::string& longest_what() const { return longest_what_; }

@@ -181,33 +181,119 @@ int Mesh::latency(Channel channel, int src, int dst) {
   return std::max(1, cycles);
 }
 
+// An acknowledgement, or data ahead of one, reaches the response port no later than kAckArrivalLimit cycles after
+// the snoop or grant that it answers left the slice. The mesh drops as much of the core's extra delay and jitter as
+// that needs, but never goes below the hop latency. Messages that the core sent earlier move forward with it, to
+// keep the core's order.
 void Mesh::send(Channel channel, const Message& msg, int latency_override) {
   int src = msg.src;
   int dst = msg.dst;
   int cycles = latency_override >= 0 ? latency_override : latency(channel, src, dst);
+  uint64_t now = env_.cycle();
   uint64_t& last = channel_time_[{src, dst, static_cast<int>(channel)}];
-  uint64_t time = std::max(env_.cycle() + static_cast<uint64_t>(cycles), last);
+  uint64_t time = std::max(now + static_cast<uint64_t>(cycles), last);
+  Event event{time, 0, channel, msg, Timing{now, 0, UINT64_MAX}};
+
+  uint64_t origin = 0;
+  if (channel == Channel::ResponseIn && env_.ack_delay.origin(msg, &origin)) {
+    event.timing.due = origin + kAckDelayLimit;
+    int hops = std::abs(src % 16 - dst % 16) + std::abs(src / 16 - dst / 16);
+    uint64_t fastest = now + static_cast<uint64_t>(std::max(1, env_.knobs.mesh_base + env_.knobs.mesh_hop * hops));
+    uint64_t latest = std::max(origin + kAckArrivalLimit, fastest);
+    if (latency_override < 0 && time > latest) {
+      time = latest;
+      event.time = time;
+      std::deque<Event>& flight = to_response_[src];
+      for (Event& earlier : flight) {
+        if (earlier.time <= time) continue;
+        withdrawn_.insert(earlier.seq);
+        earlier.time = time;
+        earlier.seq = seq_++;
+        events_.push(earlier);
+      }
+    }
+  }
   last = time;
-  events_.push(Event{time, seq_++, channel, msg});
+  push(event);
+}
+
+void Mesh::push(Event event) {
+  event.seq = seq_++;
+  if (event.channel == Channel::ResponseIn) to_response_[event.msg.src].push_back(event);
+  events_.push(event);
 }
 
 void Mesh::clear() {
   events_ = {};
   channel_time_.clear();
+  to_response_.clear();
+  withdrawn_.clear();
   request_port.clear();
   response_port.clear();
+  response_timing_.clear();
 }
 
 void Mesh::deliver(uint64_t now) {
   while (!events_.empty() && events_.top().time <= now) {
     Event event = events_.top();
     events_.pop();
+    if (withdrawn_.erase(event.seq)) continue;
     switch (event.channel) {
       case Channel::Request: request_port.push_back(event.msg); break;
-      case Channel::ResponseIn: response_port.push_back(event.msg); break;
+      case Channel::ResponseIn: {
+        std::deque<Event>& flight = to_response_[event.msg.src];
+        auto sent = std::find_if(flight.begin(), flight.end(), [&](const Event& each) { return each.seq == event.seq; });
+        if (sent != flight.end()) flight.erase(sent);
+        if (flight.empty()) to_response_.erase(event.msg.src);
+        event.timing.arrived = now;
+        response_port.push_back(event.msg);
+        response_timing_.push_back(event.timing);
+        response_order_stale_ = true;
+        break;
+      }
       default: env_.caches[event.msg.dst]->receive(event.msg); break;
     }
   }
+  longest_response_queue_ = std::max(longest_response_queue_, response_port.size());
+  if (response_order_stale_) order_response_port();
+}
+
+// The port serves the message due first, and a core's earlier messages ahead of it. It moves the head of the core
+// whose queued messages hold the earliest due cycle to the front, and keeps the order of everything else.
+void Mesh::order_response_port() {
+  response_order_stale_ = false;
+  if (response_port.size() < 2) return;
+  std::map<int, uint64_t> due;
+  for (size_t index = 0; index < response_port.size(); ++index) {
+    auto [it, added] = due.emplace(response_port[index].src, response_timing_[index].due);
+    if (!added) it->second = std::min(it->second, response_timing_[index].due);
+  }
+  size_t best = 0;
+  uint64_t best_due = due[response_port.front().src];
+  std::set<int> seen;
+  for (size_t index = 0; index < response_port.size(); ++index) {
+    int src = response_port[index].src;
+    if (!seen.insert(src).second) continue;
+    if (due[src] < best_due) {
+      best = index;
+      best_due = due[src];
+    }
+  }
+  if (best == 0) return;
+  Message msg = response_port[best];
+  Timing timing = response_timing_[best];
+  response_port.erase(response_port.begin() + static_cast<long>(best));
+  response_timing_.erase(response_timing_.begin() + static_cast<long>(best));
+  response_port.push_front(msg);
+  response_timing_.push_front(timing);
+}
+
+Mesh::Timing Mesh::pop_response() {
+  Timing timing = response_timing_.empty() ? Timing{} : response_timing_.front();
+  response_port.pop_front();
+  if (!response_timing_.empty()) response_timing_.pop_front();
+  response_order_stale_ = true;
+  return timing;
 }
 
 // LLC bank
@@ -374,17 +460,22 @@ void Env::drive_inputs() {
   top.home_id = knobs.home_id;
 
   // Request in and response in, one message at a time
-  auto present = [&](Inbound& port, std::deque<Message>& queue) {
-    if (!port.active && !queue.empty() && !in_reset_) {
-      port.msg = queue.front();
-      queue.pop_front();
-      port.flits = encode_message(port.msg);
-      port.next = 0;
-      port.active = true;
-    }
-  };
-  present(request_in_, mesh.request_port);
-  present(response_in_, mesh.response_port);
+  if (!request_in_.active && !mesh.request_port.empty() && !in_reset_) {
+    request_in_.msg = mesh.request_port.front();
+    mesh.request_port.pop_front();
+    request_in_.flits = encode_message(request_in_.msg);
+    request_in_.next = 0;
+    request_in_.active = true;
+  }
+  if (!response_in_.active && !mesh.response_port.empty() && !in_reset_) {
+    response_in_.msg = mesh.response_port.front();
+    response_in_.timing = mesh.pop_response();
+    response_in_.flits = encode_message(response_in_.msg);
+    response_in_.next = 0;
+    response_in_.active = true;
+    response_in_.offered = cycle_;
+    response_in_.refused = 0;
+  }
   top.req_in_valid = request_in_.active;
   top.req_in_head = request_in_.active && request_in_.next == 0;
   top.req_in_tail = request_in_.active && request_in_.next + 1 == request_in_.flits.size();
@@ -426,6 +517,7 @@ void Env::sample_outputs() {
   }
   sample_.request_in = top.req_in_valid && top.req_in_ready;
   sample_.response_in = top.rsp_in_valid && top.rsp_in_ready;
+  if (response_in_.active && !top.rsp_in_ready) ++response_in_.refused;
   sample_raw(top);
   sample_.snoop_out = top.snp_out_valid;
   sample_.snoop_flit = read_flit(top.snp_out_flit);
@@ -582,9 +674,15 @@ void Env::process_edge() {
       bool accepted = model.counter(CNT_REJECT) == rejected;
       if (response_hook) response_hook(response_in_.msg, accepted);
       int64_t delay = accepted ? ack_delay.accepted(cycle_, response_in_.msg) : -1;
+      const Mesh::Timing& timing = response_in_.timing;
+      if (timing.due != UINT64_MAX) longest_port_wait_ = std::max(longest_port_wait_, cycle_ - timing.arrived);
       if (delay > static_cast<int64_t>(kAckDelayLimit)) {
+        uint64_t origin = cycle_ - static_cast<uint64_t>(delay);
         fail(response_in_.msg.str() + " accepted " + std::to_string(delay) + " cycles after its snoop or grant, " +
-             std::to_string(kAckDelayLimit) + " allowed");
+             std::to_string(kAckDelayLimit) + " allowed (sent by its core after " +
+             std::to_string(timing.sent - origin) + ", at the port after " + std::to_string(timing.arrived - origin) +
+             ", offered after " + std::to_string(response_in_.offered - origin) + ", refused for " +
+             std::to_string(response_in_.refused) + " cycles)");
       }
       dirty_blocks_.insert(response_in_.msg.addr);
     }
@@ -645,6 +743,12 @@ void Env::step() {
   process_edge();
   finish_cycle();
   ++cycle_;
+}
+
+void Env::report_delays() const {
+  ack_delay.report();
+  std::printf("  longest wait of an acknowledgement at the response port %llu cycles, longest queue %zu messages\n",
+              static_cast<unsigned long long>(longest_port_wait_), mesh.longest_response_queue());
 }
 
 bool Env::run_until(const std::function<bool()>& done, uint64_t limit, const char* what) {

@@ -66,7 +66,7 @@ struct Knobs {
 
 enum class Channel { Request = 0, Snoop, ResponseIn, ResponseOut, Data };
 
-// One mesh between 128 cores and this slice
+// One mesh between 128 cores and this slice. Each core's messages on one channel arrive in the order sent.
 class Mesh {
  public:
   explicit Mesh(Env& env) : env_(env) {}
@@ -77,9 +77,21 @@ class Mesh {
   // Drop every message in flight, as a reset of the links does
   void clear();
 
+  // Cycles of a message at the response port: sent by its core, arrived, and due at response in (the snoop or grant
+  // that it answers plus the screening bound, or never)
+  struct Timing {
+    uint64_t sent = 0;
+    uint64_t arrived = 0;
+    uint64_t due = UINT64_MAX;
+  };
+
+  // Take the message at the front of the response port, which is the one that response in takes next
+  Timing pop_response();
+
   std::deque<Message> request_port;
   std::deque<Message> response_port;
-  uint64_t in_flight() const { return events_.size(); }
+  uint64_t in_flight() const { return events_.size() - withdrawn_.size(); }
+  size_t longest_response_queue() const { return longest_response_queue_; }
 
  private:
   struct Event {
@@ -87,14 +99,27 @@ class Mesh {
     uint64_t seq;
     Channel channel;
     Message msg;
+    Timing timing;
     bool operator>(const Event& other) const {
       return time != other.time ? time > other.time : seq > other.seq;
     }
   };
+  void push(Event event);
+  void order_response_port();
+
   Env& env_;
   std::priority_queue<Event, std::vector<Event>, std::greater<Event>> events_;
   std::map<std::tuple<int, int, int>, uint64_t> channel_time_;
   uint64_t seq_ = 0;
+
+  // Messages of each core in flight to response in, oldest first, and events replaced by an earlier copy
+  std::map<int, std::deque<Event>> to_response_;
+  std::set<uint64_t> withdrawn_;
+
+  // Timing of each message on the response port, in port order
+  std::deque<Timing> response_timing_;
+  bool response_order_stale_ = false;
+  size_t longest_response_queue_ = 0;
 };
 
 // LLC bank and memory behind this slice
@@ -424,6 +449,9 @@ class Env {
   }
   AckDelay ack_delay;
 
+  // Print the longest acknowledgement delay and the longest wait at the response port
+  void report_delays() const;
+
   // DPI entry
   void trace(const Decision& decision);
 
@@ -472,9 +500,13 @@ class Env {
     size_t next = 0;
     bool active = false;
     uint64_t head_cycle = 0;
+    Mesh::Timing timing;
+    uint64_t offered = 0;
+    uint64_t refused = 0;
   };
   Inbound request_in_;
   Inbound response_in_;
+  uint64_t longest_port_wait_ = 0;
 
   // Credit returns in flight, per port
   std::deque<uint64_t> snoop_credit_times_;

@@ -52,7 +52,7 @@ bool start_race(Env& env) {
 
 bool finish_race(Env& env, const Covers& covers, const std::string& what, uint64_t limit) {
   env.drain(limit);
-  env.ack_delay.report();
+  env.report_delays();
   covers.check(env);
   env.check_registers();
   bool ok = !env.failed();

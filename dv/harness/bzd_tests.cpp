@@ -45,7 +45,7 @@ bool start(Env& env) {
 
 bool finish(Env& env, const char* what) {
   env.drain();
-  env.ack_delay.report();
+  env.report_delays();
   bool ok = !env.failed();
   std::printf("%s %s\n", ok ? "PASS" : "FAIL", what);
   return ok;
