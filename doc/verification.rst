@@ -489,8 +489,9 @@ Cache models (128)          MESI L2 with a small capacity, a writeback buffer th
 Mesh                        per channel and core pair in order, hop latency with
                             jitter, extra latency per core for skew, whole
                             messages with head and tail on request in and
-                            response in, and a credit returned for every
-                            outbound flit, some of them late
+                            response in, the response port served by due
+                            cycle (see Acknowledgement budget), and a credit
+                            returned for every outbound flit, some of them late
 LLC bank and memory         random ``llc_req_ready``, per-block command order,
                             Data to the requester after a latency, Write to
                             memory with WriteDone, Flush with FlushDone
@@ -504,6 +505,41 @@ Other homes                 a stand-in for the home that a mode change moves a
 Watchdog                    fails a run in which nothing is decided, sent or
                             accepted for 20,000 cycles while work is outstanding
 =========================== ======================================================
+
+Acknowledgement budget
+^^^^^^^^^^^^^^^^^^^^^^
+
+The slice screens acknowledgements correctly only if each one is taken on
+response in no later than 511 cycles after the snoop or grant that it answers
+left the slice (interface specification, "Tracker id and generation"). The
+harness keeps to this bound at every run length, whatever its slow cores and
+holds add, as follows.
+
+* The LLC bank sends Data 8 to 16 cycles after it takes a ReadSend (the
+  random tests' setting), and keeps the commands of one block in order.
+* An InvAck, FwdAck, CompAck, or WbData or FwdData ahead of one, reaches the
+  response port no later than 479 cycles after its snoop or grant left. Where
+  the core's extra delay and the jitter would make it later, the mesh cuts
+  them as far as needed, never below the hop latency, and moves the core's
+  earlier messages on that channel forward with it, so the core's order is
+  kept. A latency that a test sets for one message is not cut.
+* The response port hands response in the message that is due first (its
+  snoop or grant plus 511 cycles), together with any earlier messages of the
+  same core, which go ahead of it. Messages that answer nothing timed, such
+  as hostile copies, come after the due messages of other cores.
+* The last 32 cycles cover the wait behind messages that are due earlier and
+  the cycles in which the slice holds ``rsp_in_ready`` low.
+
+In the random tests the legs before the port stay under the arrival limit, so
+the cut is rarely needed there. The longest is a CompAck of core 81, the one
+core that is slow in both directions, at up to 400 cycles: 16 in the LLC bank,
+57 for Data (7 hops, jitter 8 and 40 extra from the home) and 327 for the
+CompAck (7 hops, jitter 8, 60 extra to the home and a staged-fold hold of
+250). The queue at the response port is what grows with run length. Long runs
+of ``top_ecc_random`` queue up to 250 messages there behind the answers to
+recoveries, so without the order by due cycle a CompAck could wait behind them
+past the bound. Each run prints its longest acknowledgement delay, the longest
+wait of an acknowledgement at the port and the longest queue.
 
 The harness is a single slice, so a request that a new mapping sends to another
 home leaves its view. The cache model treats that home as a stand-in that
@@ -577,8 +613,11 @@ The harness fails a run on any of the following.
   snoop or grant that it answers. This is the longest delay for which the
   generation screens acknowledgements (interface specification, "Tracker id
   and generation"). A CompAck is timed from the last ReadSend, GrantM or
-  forward of its transaction. Every test keeps its mesh and cache-model
-  delays within this limit, and each run prints the longest delay it saw.
+  forward of its transaction. The harness keeps its own delays within this
+  limit (see Acknowledgement budget), and each run prints the longest delay
+  it saw. A failure names the cycles, counted from the snoop or grant, at
+  which the message left its core, reached the port and was offered, and
+  how many cycles the slice refused it.
 
 Test plan
 ---------
@@ -1255,7 +1294,22 @@ top-level harness on many seeds, outside CI. It builds the harness under
 Verilator into a folder of its own (``build/regress-obj``), runs every test on
 every seed ``JOBS`` at a time with a limit of ``REGRESS_TIMEOUT`` (3,600)
 seconds each, and ends with a count of passed and failed runs. A run passes
-only with exit status 0, a ``TEST PASSED`` line and no ``TEST FAILED``.
+only with exit status 0, a ``TEST PASSED`` line, no ``TEST FAILED`` and a
+``SLICE`` line, which the top harness prints at the end of a run with two
+figures of the slice's response in:
+
+======================== ==========================================================
+Figure                   Meaning
+======================== ==========================================================
+``rsp_in_to_screen_max`` longest time from response in taking a message's last
+                         flit to its screening
+``rsp_in_stall_max``     longest time for which ``rsp_in_ready`` stayed low while
+                         a flit was offered
+======================== ==========================================================
+
+The regression keeps the largest of each over every run and prints them, with
+the run that gave them, above its count.
+
 ``REGRESS_TESTS`` and ``REGRESS_SEEDS`` choose the tests and seeds::
 
     make regress JOBS=8
