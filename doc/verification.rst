@@ -250,7 +250,8 @@ it, one hot set, 3% hostile acknowledgements with a slow follow-up sink, and
 tracker pressure with long acknowledgements and most requests needing a way).
 The testbench runs the real pacer against the unit's recovery hold, and
 random traffic starts recoveries in slot 0 over whatever locks are active,
-except in the hot-set and pressure phases.
+except in the hot-set and pressure phases. Half of its region recoveries leave
+random blocks out of the mask, as when other entries track them.
 ``+test=directed`` or ``+test=random`` runs one half, ``+cycles=N`` sets the
 random length and ``+verbose`` prints every model event.
 
@@ -276,6 +277,11 @@ recovery at every region size     one BackInv per core with the block or region
 recovery hold                     no BackInv while an older request, region
                                   victim or recovery locks one of its blocks, no
                                   hold behind a younger victim
+recovery with a reduced mask      the BackInvs and the InvAck carry the reduced
+                                  mask, WbData accepted for blocks of the mask
+                                  (again for a block already written back) and
+                                  rejected, counted and logged for region blocks
+                                  left out of it
 early answers of a request        an InvAck, FwdAck or FwdData before its snoop
                                   report is rejected, the real one accepted
 answers marked early              rejected, counted and logged for a request, a
@@ -363,7 +369,10 @@ one set taken lowest first at gaps 1 and 2, a recovery with no spare tracker,
 a lost key with a hard fault and a corrected way beside it, a way locked by a
 tracker, and a PutM or GetS one to four cycles behind a recovery. Its own
 testbench ties the recovery hold low, so the hold is tested in
-``tracker_unit`` and at the top level.
+``tracker_unit`` and at the top level. The testbench counts the lookups that
+read a lost key and a lost body in one set, and at the end of the part the
+array must have flagged a second error with exactly that many lost key
+records and with no other record.
 
 The rates below were measured on the simulator with seed 1.
 
@@ -476,6 +485,26 @@ The harness in ``dv/harness`` drives ``bzd_top`` from C++ under both
 simulators. ``bzd_trace_mon.sv`` is bound to ``bzd_lookup`` and passes every
 cycle's decision trace to the harness, which hands it to the model before the
 outbound messages and inbound acknowledgements of the same cycle.
+
+``bzd_slice_mon.sv`` is bound to ``bzd_ingress_rsp`` and measures response in
+over the whole run. The harness takes the maxima of every model that the run
+builds and prints them before the pass line, as
+``SLICE rsp_in_to_screen_max=<N> rsp_in_stall_max=<M>``, so that a regression
+can take the maximum over its runs. Cycles in reset are not counted, and a
+reset ends a stall and drops the answers still queued.
+
+===================== =========================================================
+Figure                Definition
+===================== =========================================================
+rsp_in_to_screen_max  Longest time in cycles from the cycle in which response
+                      in takes the last flit of an answer to the cycle in
+                      which the tracker accepts or rejects it. An answer
+                      screened in the next cycle counts 1. Messages that
+                      response in drops or rejects itself never reach the
+                      screen and are not counted.
+rsp_in_stall_max      Longest run of cycles in a row with ``rsp_in_valid``
+                      high and ``rsp_in_ready`` low.
+===================== =========================================================
 
 =========================== ======================================================
 Component                   Behaviour
@@ -948,7 +977,7 @@ the invariants and the data checks from then on, including the cache models'
 checks of the snoops they receive.
 
 The cases below run in two entries. ``top_ecc`` runs ``ecc_single``,
-``ecc_key_copy``, ``ecc_invalid_body`` and ``ecc_log_fields``, and
+``ecc_key_copy``, ``ecc_invalid_body``, ``ecc_log_fields`` and ``ecc_log_both``, and
 ``top_ecc_recovery`` runs the others. Each case starts from reset at region size 8, unless the table
 says otherwise, clears the error log and IRQ_STATUS before it injects, and
 reads CNT_CORR, CNT_UNCORR, CNT_DIRINV, ERR_INFO, ERR_ADDR, ERR_COUNT,
@@ -991,7 +1020,8 @@ Case                     Fault                               What must happen
                                                              reads invalid.
 ``ecc_key_lost``         both key copies of one region       One lookup reports the recovery and the lost key
                          entry and the body of another, in   together, and its GetS waits for the recovery and
-                         a set of three                      then gets E. CNT_UNCORR adds at least 1.
+                         a set of three                      then gets E. CNT_UNCORR adds 1, and ERR_COUNT
+                                                             reads 2 with the overflow bit set.
 ``ecc_key_lost``         both key copies of two of three     The flush step that evicts the third entry
                          region entries, before a change     invalidates at least one lost key. What the walk
                          to region size 4                    leaves is invalidated by the first request of the
@@ -1059,6 +1089,26 @@ Case                     Fault                               What must happen
                          dirty, the body of a block entry    region flag and only the set in ERR_ADDR_LO.
                          EM whose owner holds it dirty, both
                          key copies of a region entry
+``ecc_log_both``         the body of the region entry in     One lookup invalidates the key and recovers the
+                         the lowest way of a set of three,   body. The first record is type 12 with the lost
+                         both key copies of the entry in     key's way and the set, although the body's way is
+                         the highest                         lower. The recovery is the second error, so
+                                                             ERR_COUNT reads 2 with the overflow bit set, while
+                                                             CNT_UNCORR adds 1. IRQ_STATUS holds bit 3 alone and
+                                                             ``irq`` is high.
+``ecc_hostile_wbdata``   the body of core 5's region entry   Core 5 holds blocks 0 and 1 (block 1 dirty), and
+                         of two blocks, block 0 shared       the mask leaves block 0 out. Core 6's InvAck is held
+                         with core 6 through a block entry   300 cycles, and as soon as its BackInv has left,
+                         S                                   core 6 sends WbData for block 0 with new data and
+                                                             the recovery's tracker and generation. It must be
+                                                             rejected: CNT_REJECT adds 1, and the log, cleared
+                                                             after the recovery's own type 11 record, holds
+                                                             type 6 with source 6 and block 0, no overflow,
+                                                             ERR_COUNT 1 and IRQ_STATUS bit 0 alone. Core 5's
+                                                             WbData for block 1 is accepted and written. A GetS
+                                                             of block 0 from core 9, sent when the hostile data
+                                                             arrives, waits for the recovery and returns the old
+                                                             data, which the LLC still holds.
 ======================== =================================== ==================================================
 
 Every recovery must send its first BackInv no sooner than 512 cycles after
@@ -1322,7 +1372,9 @@ with hostile messages at 1%. The mode, reset and six suite tests run at their
 own length. The regression was run once on the RTL of this release, by
 ``dv/scripts/regress`` on the harness that ``make regress`` builds, in three
 parts side by side (``top_random``, then the mode, reset and suite tests, then
-``top_ecc_random``), with 3 to 5 runs at a time.
+``top_ecc_random``), with 3 to 5 runs at a time. The ``top_ecc_random`` row
+comes from a second run, 3 at a time, after the harness's recovery watch was
+corrected as described below.
 
 ================== ====== ====== ====== =============================================
 Test               Runs   Passed Failed First error of each failed run
@@ -1338,10 +1390,8 @@ top_suite_r16      50     48     2      an acknowledgement accepted 513 and 514
                                         cycles after its grant
 top_suite_hash     50     50     0
 top_suite_nolazy   50     50     0
-top_ecc_random     50     12     38     25 an acknowledgement accepted up to 633
-                                        cycles after its snoop or grant, 13 the
-                                        count of recoveries answered by every core
-                                        differs from the lost bodies seen
+top_ecc_random     50     25     25     an acknowledgement accepted 512 to 633
+                                        cycles after its snoop or grant
 ================== ====== ====== ====== =============================================
 
 An earlier run of ``top_ecc_random`` found two faults, both fixed (design
@@ -1357,11 +1407,19 @@ cycles) was taken on response in 529 cycles after its ReadSend left, so the
 time was spent outside the slice, and the harness does not keep its LLC,
 mesh and cache delays within the bound at these lengths. Whether the slice
 also holds response in for long behind Writes under many recoveries has not
-been measured. The mismatch of recovery counts in ``top_ecc_random`` has not
-been diagnosed: the harness's recovery watch was corrected once for trackers
-and generations that recur in long runs, and one seed (103) still fails on it
-with 69 recoveries seen against 71. Both are listed in the README's known
-issues.
+been measured. The delays are listed in the README's known issues.
+
+Runs of ``top_ecc_random`` that ended with fewer recoveries answered by every
+core than lost bodies seen were a fault of the harness's recovery watch, which
+kept a finished recovery under its tracker and generation and counted every
+later answer under that pair. In seed 103, region evictions took the pairs of
+the recoveries of ``0x86ced28`` (tracker 30, generation 19, in cycle 49158) and
+``0x820a528`` (tracker 36, generation 33, in cycle 52780) again, and their
+owners' InvAcks raised those recoveries to 131 and 129 InvAcks, although every
+core had answered each of them once. The watch now counts an answer only while
+its recovery awaits answers and only when it echoes the recovery's address and
+mask, and in the second run every seed counted as many complete recoveries as
+lost bodies seen.
 
 Formal proofs
 -------------

@@ -83,25 +83,15 @@ package bzd_pkg;
   localparam int unsigned PACE_RESET = 8;
   localparam int unsigned CNT_W = 32;
 
-  // Hamming bits plus one overall parity bit
-  function automatic int unsigned bzd_ecc_check_width(input int unsigned data_w);
-    int unsigned check_w;
-    check_w = 0;
-    for (int unsigned hamming_w = 16; hamming_w >= 1; hamming_w--) begin
-      if ((1 << hamming_w) >= data_w + hamming_w + 1) check_w = hamming_w + 1;
-    end
-    return check_w;
-  endfunction
-
   // Body vector: a full sharer vector, or a region's presence bits above its owner id
   localparam int unsigned REGION_BODY_W = GROUP_BLOCKS + CORE_W;
   localparam int unsigned BODY_VEC_W = (NUM_CORES > REGION_BODY_W) ? NUM_CORES : REGION_BODY_W;
 
   // ECC codeword widths
   localparam int unsigned KEY_DATA_W = 1 + 1 + TAG_W;
-  localparam int unsigned KEY_CODE_W = KEY_DATA_W + bzd_ecc_check_width(KEY_DATA_W);
+  localparam int unsigned KEY_CODE_W = bzd_secded_pkg::bzd_secded_width(KEY_DATA_W);
   localparam int unsigned BODY_DATA_W = 1 + BODY_VEC_W;
-  localparam int unsigned BODY_CODE_W = BODY_DATA_W + bzd_ecc_check_width(BODY_DATA_W);
+  localparam int unsigned BODY_CODE_W = bzd_secded_pkg::bzd_secded_width(BODY_DATA_W);
   localparam int unsigned WAY_WORD_W = 256;
 
   // Way word layout: two copies of the key codeword, then the body codeword
@@ -593,6 +583,21 @@ package bzd_pkg;
 
   function automatic logic [GROUP_BLOCKS-1:0] bzd_presence(input bzd_body_t body);
     return body.vec[CORE_W+GROUP_BLOCKS-1:CORE_W];
+  endfunction
+
+  // Lowest set bit of a way vector, as a one-hot, zero when none is set
+  function automatic logic [NUM_WAYS-1:0] bzd_lowest_way(input logic [NUM_WAYS-1:0] ways);
+    return ways & (~ways + 1'b1);
+  endfunction
+
+  // Way number of a one-hot way vector
+  function automatic logic [WAY_W-1:0] bzd_way_index(input logic [NUM_WAYS-1:0] onehot);
+    logic [WAY_W-1:0] index;
+    index = '0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (onehot[way]) index = index | WAY_W'(way);
+    end
+    return index;
   endfunction
 
   function automatic bzd_body_t bzd_region_body(input logic [CORE_W-1:0] owner,

@@ -183,8 +183,8 @@ and tools/README.rst names the tools that run each step.
   including one that another entry tracks. The specification gives no bound
   for many overlapping recoveries within the storm bound of 4,000 cycles.
 - A lookup that invalidates a lost key and recovers a lost body in one
-  decision logs only the lost key, so the address of that recovery is in no
-  error-log record.
+  decision counts both errors in the error log but keeps only the lost key's
+  record, so the address of that recovery is in no error-log record.
 - In `make regress`, 15 of 350 runs of `top_random` and the suites and 25 of
   50 runs of `top_ecc_random` fail because an acknowledgement is taken more
   than 511 cycles after its snoop or grant (up to 545 cycles, and 633 with
@@ -192,11 +192,6 @@ and tools/README.rst names the tools that run each step.
   LLC, mesh and slow cores, which do not keep within the bound at these
   lengths. Whether the slice's response in adds to it under many recoveries
   has not been measured.
-- In `make regress`, 13 of 50 runs of `top_ecc_random` end with a count of
-  recoveries answered by every core that differs from the lost bodies seen
-  (69 against 71 in seed 103). The run drains, so no tracker is left waiting,
-  but the cause, in the harness's recovery watch or in the slice, has not been
-  found.
 - The harness answers requests that a new mapping sends to another home from a
   stand-in home that serves them from memory, so coherence at other homes is
   not modelled.
