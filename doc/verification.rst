@@ -1345,20 +1345,9 @@ Verilator into a folder of its own (``build/regress-obj``), runs every test on
 every seed ``JOBS`` at a time with a limit of ``REGRESS_TIMEOUT`` (3,600)
 seconds each, and ends with a count of passed and failed runs. A run passes
 only with exit status 0, a ``TEST PASSED`` line, no ``TEST FAILED`` and a
-``SLICE`` line, which the top harness prints at the end of a run with two
-figures of the slice's response in:
-
-======================== ==========================================================
-Figure                   Meaning
-======================== ==========================================================
-``rsp_in_to_screen_max`` longest time from response in taking a message's last
-                         flit to its screening
-``rsp_in_stall_max``     longest time for which ``rsp_in_ready`` stayed low while
-                         a flit was offered
-======================== ==========================================================
-
-The regression keeps the largest of each over every run and prints them, with
-the run that gave them, above its count.
+``SLICE`` line (see Top-level harness). The regression keeps the largest
+``rsp_in_to_screen_max`` and ``rsp_in_stall_max`` over every run and prints
+them, with the run that gave them, above its count.
 
 ``REGRESS_TESTS`` and ``REGRESS_SEEDS`` choose the tests and seeds::
 
