@@ -6,6 +6,12 @@
 
 namespace bzd {
 
+uint64_t run_longest_ack_delay = 0;
+
+void print_run_ack_delay() {
+  std::printf("ACK longest_delay=%llu\n", static_cast<unsigned long long>(run_longest_ack_delay));
+}
+
 void AckDelay::sent(uint64_t cycle, const Message& msg) {
   switch (msg.opcode) {
     case OP_INV:
@@ -44,6 +50,7 @@ int64_t AckDelay::accepted(uint64_t cycle, const Message& msg) {
   }
   uint64_t delay = cycle - from;
   ++measured_;
+  if (delay > run_longest_ack_delay) run_longest_ack_delay = delay;
   if (delay > longest_) {
     longest_ = delay;
     longest_what_ = msg.str();

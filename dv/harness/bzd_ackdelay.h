@@ -24,6 +24,10 @@ constexpr uint64_t kAckArrivalLimit = 479;
 // arrival limit above together with the LLC and mesh latencies of the directed tests
 constexpr int kLongestHold = 400;
 
+// Longest acknowledgement delay over every environment of the run, and the line that reports it
+extern uint64_t run_longest_ack_delay;
+void print_run_ack_delay();
+
 class AckDelay {
  public:
   void sent(uint64_t cycle, const Message& msg);

@@ -1263,6 +1263,7 @@ int main(int argc, char** argv) {
     ok &= passed;
   }
   bzd::print_slice_measures();
+  bzd::print_run_ack_delay();
   std::printf("TEST %s %s seed %llu\n", ok ? "PASSED" : "FAILED", name.c_str(), (unsigned long long)seed);
   return ok ? 0 : 1;
 }
