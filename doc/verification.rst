@@ -1333,7 +1333,7 @@ throughput at occupancy 128.0                   0.4998          0.5000
 throughput at occupancy 192.0                   0.3332          0.3333
 stride of four sets, occupancy 34.0             0.9996          1.0000
 one-bank stream, occupancy 34.0                 0.4998          0.5000
-longest acknowledgement delay, any test         511 cycles      507 cycles
+longest acknowledgement delay, any test         511 cycles      448 cycles
 =============================================== =============== ===============
 
 Long random regression

@@ -117,11 +117,11 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | throughput, occupancy 128 cycles | 64 / 128 = 0.5000 | 0.5000 | `make test-top_throughput` |
 | throughput, occupancy 192 cycles | 64 / 192 = 0.3333 | 0.3333 | `make test-top_throughput` |
 | one-bank stream | half rate | 0.5000 | `make test-top_throughput` |
-| storm, worst request completion | 4,000 cycles with acks within 200 | 551 cycles (one set), 615 cycles (one bank, retry queue full), PACE 8 | `make test-top_storm` |
+| storm, worst request completion | 4,000 cycles with acks within 200 | 585 cycles (one set), 539 cycles (one bank, retry queue full), PACE 8 | `make test-top_storm` |
 | compression, region size 8, 32,768 private blocks | no directory-induced invalidation | 0 | `make test-top_compress` |
 | compression, block-only mode, same trace | some | 16,384 | `make test-top_compress` |
 | line and branch coverage of the RTL | 90% each | 99.7% of lines, 99.3% of branches (doc/coverage.rst) | `make coverage` |
-| longest acknowledgement delay in any test | 511 cycles (specification) | 507 cycles | `make test` |
+| longest acknowledgement delay in any test | 511 cycles (specification) | 448 cycles | `make test` |
 | clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, setup slack +22 ps by the layout estimate, hold +15.3 ps at the fast corner | `make synth` |
 | size | | 455,740 cells, 241,662 um2, 74,438 flip-flops, 64 + 2 macros | `make synth` |
 | size of the layout build (16 cores, 8 trackers, 128 sets, 8 retry entries) | | 166,216 cells, 199,366 um2, 27,040 flip-flops, 64 macros, setup slack +9 ps by the layout estimate | `make synth SIZE=layout` |
