@@ -1361,9 +1361,15 @@ Verilator into a folder of its own (``build/regress-obj``), runs every test on
 every seed ``JOBS`` at a time with a limit of ``REGRESS_TIMEOUT`` (3,600)
 seconds each, and ends with a count of passed and failed runs. A run passes
 only with exit status 0, a ``TEST PASSED`` line, no ``TEST FAILED`` and a
-``SLICE`` line (see Top-level harness). The regression keeps the largest
-``rsp_in_to_screen_max`` and ``rsp_in_stall_max`` over every run and prints
-them, with the run that gave them, above its count.
+``SLICE`` line (see Top-level harness) and an ``ACK longest_delay=<N>`` line,
+which the harness prints beside it with the longest acknowledgement delay over
+every test of the run. The regression keeps the largest of the three figures
+over every run and prints them, with the run that gave them, above its count.
+It also prints the sum of the largest delay and the largest
+``rsp_in_to_screen_max``, which bounds the time from any snoop or grant to the
+screening of its answer. The runs go seed by seed, every test on one seed
+before the next seed, so a regression stopped early has run every test on the
+same seeds.
 
 ``REGRESS_TESTS`` and ``REGRESS_SEEDS`` choose the tests and seeds::
 
@@ -1374,57 +1380,77 @@ The seeds are 101 to 150, none of which CI runs. ``top_random`` issues 50,000
 operations over 40 sets (``+operations=50000 +sets=40``), against 4,000 over
 10 in ``make test``, and ``top_ecc_random`` issues 20,000 over 48 sets, both
 with hostile messages at 1%. The mode, reset and six suite tests run at their
-own length. The regression was run once on the RTL of this release, by
-``dv/scripts/regress`` on the harness that ``make regress`` builds, in three
-parts side by side (``top_random``, then the mode, reset and suite tests, then
-``top_ecc_random``), with 3 to 5 runs at a time. The ``top_ecc_random`` row
-comes from a second run, 3 at a time, after the harness's recovery watch was
-corrected as described below.
+own length.
+
+The regression was run once with ``make regress JOBS=5``, on the RTL of this
+release and the harness before two later changes: the reference model's count
+of a lost body read beside a lost key (below), and the hold of the LLC bank to
+the four-cycle stall bound of its port. It took 5,373 seconds for 500 runs.
 
 ================== ====== ====== ====== =============================================
 Test               Runs   Passed Failed First error of each failed run
 ================== ====== ====== ====== =============================================
-top_random         50     37     13     an acknowledgement accepted 512 to 545
-                                        cycles after its grant
+top_random         50     50     0
+top_ecc_random     50     37     13     ERR_COUNT one above the model at the end of
+                                        the run (two above in seed 125)
 top_modes          50     50     0
 top_reset          50     50     0
 top_suite_r1       50     50     0
 top_suite_r2       50     50     0
 top_suite_r4       50     50     0
-top_suite_r16      50     48     2      an acknowledgement accepted 513 and 514
-                                        cycles after its grant
+top_suite_r16      50     50     0
 top_suite_hash     50     50     0
 top_suite_nolazy   50     50     0
-top_ecc_random     50     25     25     an acknowledgement accepted 512 to 633
-                                        cycles after its snoop or grant
 ================== ====== ====== ====== =============================================
 
-An earlier run of ``top_ecc_random`` found two faults, both fixed (design
-review, "Long random regression"). One was a region recovery that took a
-block from a sharer that a block entry still named, so an Upgrade got GrantM
+The largest figures over the 500 runs were as follows.
+
+====================================== ========== ===============================
+Figure                                 Largest    Run
+====================================== ========== ===============================
+longest acknowledgement delay          452 cycles ``top_ecc_random`` seed 110
+``rsp_in_to_screen_max``               13 cycles  ``top_suite_r4`` seed 127
+``rsp_in_stall_max``                   8 cycles   ``top_suite_r2`` seed 104
+delay plus ``rsp_in_to_screen_max``    465 cycles 511 allowed
+====================================== ========== ===============================
+
+The longest delay is the InvAck of a slow core (core 117) to a recovery
+BackInv, which waited at the response port behind the answers to other
+recoveries until it was the message due first.
+
+The 13 failed runs (seeds 107, 110, 115, 119, 122, 125, 130, 131, 135, 138,
+139, 145 and 147) share one cause, a fault of the reference model. They
+drained, and every counter, data check and invariant matched the model. A
+lookup can read a lost key and a lost body while nearly every tracker is in
+use, and then it parks and changes nothing. In seed 107 this was the PutE of
+core 89 in set 658, decided in cycle 4053, with the lost key in way 0 and the
+lost body in way 1. The interface specification ("Error log") counts two
+errors for a lookup that reads both, and the slice logged two. The model
+logged the second error only for a lookup that also recovered the body, so it
+logged one. The model now counts both, and a case of ``model_ref`` parks such
+a lookup. The 13 seeds of ``top_ecc_random`` were run again with the fixed
+model on the build of ``make test`` (Verilator), outside ``make regress``, and
+every one passed.
+
+An earlier run of the regression passed 447 of 500 runs. In 40 of the
+failed runs an acknowledgement was taken 512 to 633 cycles after its snoop or
+grant. The time was spent in the harness, at its response port, which served
+messages in order of arrival and queued up to 250 of them behind the answers
+to recoveries, so a slow core's CompAck waited there past the bound. The
+harness now keeps every acknowledgement within its budget (see
+Acknowledgement budget). The other 13 were runs of ``top_ecc_random`` that
+counted fewer complete recoveries than lost bodies seen. The harness's
+recovery watch kept a finished recovery under its tracker and generation and
+counted every later answer under that pair, so a region eviction that took the
+same pair again raised the count of answers. The watch now counts an answer
+only while its recovery awaits answers and only when it echoes the recovery's
+address and mask.
+
+A run of ``top_ecc_random`` alone, before that, found two faults, both fixed
+(design review, "Long random regression"). One was a region recovery that took
+a block from a sharer that a block entry still named, so an Upgrade got GrantM
 without data. It is now covered by ``ecc_region_tracked`` in
 ``top_ecc_recovery``.
-
-The acknowledgement delays break the bound that screening relies on
-(interface specification, "Tracker id and generation"). In the runs read,
-the CompAck of a slow core (one whose messages to the home are delayed 60
-cycles) was taken on response in 529 cycles after its ReadSend left, so the
-time was spent outside the slice, and the harness does not keep its LLC,
-mesh and cache delays within the bound at these lengths. Whether the slice
-also holds response in for long behind Writes under many recoveries has not
-been measured. The delays are listed in the README's known issues.
-
-Runs of ``top_ecc_random`` that ended with fewer recoveries answered by every
-core than lost bodies seen were a fault of the harness's recovery watch, which
-kept a finished recovery under its tracker and generation and counted every
-later answer under that pair. In seed 103, region evictions took the pairs of
-the recoveries of ``0x86ced28`` (tracker 30, generation 19, in cycle 49158) and
-``0x820a528`` (tracker 36, generation 33, in cycle 52780) again, and their
-owners' InvAcks raised those recoveries to 131 and 129 InvAcks, although every
-core had answered each of them once. The watch now counts an answer only while
-its recovery awaits answers and only when it echoes the recovery's address and
-mask, and in the second run every seed counted as many complete recoveries as
-lost bodies seen.
 
 Formal proofs
 -------------
