@@ -1360,10 +1360,10 @@ top-level harness on many seeds, outside CI. It builds the harness under
 Verilator into a folder of its own (``build/regress-obj``), runs every test on
 every seed ``JOBS`` at a time with a limit of ``REGRESS_TIMEOUT`` (3,600)
 seconds each, and ends with a count of passed and failed runs. A run passes
-only with exit status 0, a ``TEST PASSED`` line, no ``TEST FAILED`` and a
-``SLICE`` line (see Top-level harness) and an ``ACK longest_delay=<N>`` line,
-which the harness prints beside it with the longest acknowledgement delay over
-every test of the run. The regression keeps the largest of the three figures
+only with exit status 0, a ``TEST PASSED`` line, no ``TEST FAILED``, a
+``SLICE`` line (see Top-level harness) and an ``ACK longest_delay=<N>`` line.
+The harness prints the latter beside the former, with the longest
+acknowledgement delay over every test of the run. The regression keeps the largest of the three figures
 over every run and prints them, with the run that gave them, above its count.
 It also prints the sum of the largest delay and the largest
 ``rsp_in_to_screen_max``, which bounds the time from any snoop or grant to the
@@ -1435,8 +1435,9 @@ every one passed.
 An earlier run of the regression passed 447 of 500 runs. In 40 of the
 failed runs an acknowledgement was taken 512 to 633 cycles after its snoop or
 grant. The time was spent in the harness, at its response port, which served
-messages in order of arrival and queued up to 250 of them behind the answers
-to recoveries, so a slow core's CompAck waited there past the bound. The
+messages in order of arrival. It queues up to about 100 messages in
+``top_random`` and 250 in ``top_ecc_random``, behind the answers to
+recoveries, so a slow core's CompAck waited there past the bound. The
 harness now keeps every acknowledgement within its budget (see
 Acknowledgement budget). The other 13 were runs of ``top_ecc_random`` that
 counted fewer complete recoveries than lost bodies seen. The harness's
