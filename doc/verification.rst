@@ -586,6 +586,17 @@ recoveries, so without the order by due cycle a CompAck could wait behind them
 past the bound. Each run prints its longest acknowledgement delay, the longest
 wait of an acknowledgement at the port and the longest queue.
 
+This budget predates the split of the 511 cycles in the interface
+specification ("Tracker id and generation") and does not follow it. The
+specification gives the mesh, the cores and the LLC bank 384 cycles to offer
+the first flit and the slice the remaining 127, while the harness lets an
+acknowledgement reach the port up to 479 cycles after its snoop or grant and
+leaves the slice 32. Directed tests that hold an answer back on purpose offer
+it up to about 450 cycles late (``top_ecc_recovery``). The harness therefore
+relies on the slice's measured figures (at most 13 cycles to screening and 8
+of stall in the long regression), not on its shares, and a slice that used its
+whole share could fail these tests although it meets the specification.
+
 The harness is a single slice, so a request that a new mapping sends to another
 home leaves its view. The cache model treats that home as a stand-in that
 serves the re-sent request from memory at once. A load checks memory against

@@ -182,6 +182,12 @@ and tools/README.rst names the tools that run each step.
   WbData can slow response in to about one data message every 15 cycles while
   ReadSends and follow-ups share the LLC port, and that wait counts against
   the mesh's share.
+- The harness's acknowledgement budget (arrival at the response port within
+  479 cycles, 32 left for the slice) predates the specification's split of
+  the 511 cycles (384 for the mesh, cores and LLC bank, 127 for the slice),
+  and directed tests offer held answers up to about 450 cycles late. The
+  harness relies on the slice's measured figures, not its shares
+  (doc/verification.rst, "Acknowledgement budget").
 - The full regression has not been run again since the reference model's
   fix and the LLC bank's stall bound in the harness. Only its 13 failed runs
   were repeated with the model's fix.
