@@ -589,7 +589,7 @@ wait of an acknowledgement at the port and the longest queue.
 This budget predates the split of the 511 cycles in the interface
 specification ("Tracker id and generation") and does not follow it. The
 specification gives the mesh, the cores and the LLC bank 384 cycles to offer
-the first flit and the slice the remaining 127, while the harness lets an
+the first flit and the slice 124 more (40, 4 and 80), while the harness lets an
 acknowledgement reach the port up to 479 cycles after its snoop or grant and
 leaves the slice 32. Directed tests that hold an answer back on purpose offer
 it up to about 450 cycles late (``top_ecc_recovery``). The harness therefore

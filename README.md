@@ -184,7 +184,7 @@ and tools/README.rst names the tools that run each step.
   the mesh's share.
 - The harness's acknowledgement budget (arrival at the response port within
   479 cycles, 32 left for the slice) predates the specification's split of
-  the 511 cycles (384 for the mesh, cores and LLC bank, 127 for the slice),
+  the 511 cycles (384 for the mesh, cores and LLC bank, 124 for the slice),
   and directed tests offer held answers up to about 450 cycles late. The
   harness relies on the slice's measured figures, not its shares
   (doc/verification.rst, "Acknowledgement budget").
