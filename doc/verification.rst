@@ -1443,6 +1443,12 @@ a lookup. The 13 seeds of ``top_ecc_random`` were run again with the fixed
 model on the build of ``make test`` (Verilator), outside ``make regress``, and
 every one passed.
 
+With both later changes in place, ``top_ecc_random`` was then run again on all
+50 seeds (``make regress REGRESS_TESTS=top_ecc_random JOBS=5``). Every run
+passed, in 533 seconds. The longest acknowledgement delay was 428 cycles (seed
+103), ``rsp_in_to_screen_max`` 10 and ``rsp_in_stall_max`` 6, and the LLC bank
+took every command within 4 cycles. The other nine tests were not run again.
+
 An earlier run of the regression passed 447 of 500 runs. In 40 of the
 failed runs an acknowledgement was taken 512 to 633 cycles after its snoop or
 grant. The time was spent in the harness, at its response port, which served

@@ -133,7 +133,7 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | routed netlist equal to the RTL of its size | proved | proved (exit 0) in 621 s | `make pnr` |
 | no two trackers hold one block, each acknowledgement count reaches zero once | proved | proved by k-induction at the proof size; bounded at full size (13 and 12 cycles) | `make formal-ci` |
 | clean `.ci/run` on 8 cores | 30 minutes | 29 min 15 s (lint, elab, test, coverage, proofs and mutants) | `.ci/run` |
-| long random regression, 50 seeds each | passes | 487 of 500 runs passed; the 13 failures, all `top_ecc_random`, were a fault of the reference model, which is fixed, and those 13 runs pass with the fix (doc/verification.rst) | `make regress` |
+| long random regression, 50 seeds each | passes | 487 of 500 runs passed; the 13 failures, all `top_ecc_random`, were a fault of the reference model, which is fixed, and `top_ecc_random` then passed on all 50 seeds (doc/verification.rst) | `make regress` |
 | synthesized netlist, one top-level test | passes | top_directed passes under the simulator, equal to the RTL at every port | `make gls` |
 | synthesized netlist from X, control outputs after reset | known | 0 or 1 in every cycle of 800 after reset, four-state simulator run | `make gls` |
 
@@ -188,9 +188,9 @@ and tools/README.rst names the tools that run each step.
   and directed tests offer held answers up to about 450 cycles late. The
   harness relies on the slice's measured figures, not its shares
   (doc/verification.rst, "Acknowledgement budget").
-- The full regression has not been run again since the reference model's
-  fix and the LLC bank's stall bound in the harness. Only its 13 failed runs
-  were repeated with the model's fix.
+- Since the reference model's fix and the LLC bank's stall bound in the
+  harness, only `top_ecc_random` of the long regression has been run again
+  (50 of 50 passed). The other nine tests ran on the harness before them.
 - The harness answers requests that a new mapping sends to another home from a
   stand-in home that serves them from memory, so coherence at other homes is
   not modelled.
