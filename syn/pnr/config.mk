@@ -32,8 +32,8 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# Time the reset once placement has buffered it
-export PRE_CTS_TCL = $(BZD_ROOT)/syn/pnr/reset_timing.tcl
+# Time the reset and give the port clock its latency at clock tree synthesis
+export PRE_CTS_TCL = $(BZD_ROOT)/syn/pnr/clock_tree_timing.tcl
 
 # Write the figures that syn/pnr/report.py reads
 export POST_FINAL_REPORT_TCL = $(BZD_ROOT)/syn/pnr/layout_report.tcl
