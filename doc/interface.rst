@@ -479,11 +479,13 @@ and its source is awaited: a snooped core that has not yet answered and to
 which that tracker's snoop has left, the recorded owner for a region victim
 with the block's bit still pending and its BackInv sent (see "Snoops and
 acknowledgements"), or the requester for a CompAck not yet received. WbData is
-accepted only by an eviction or recovery tracker, never by a request tracker.
-InvAck is accepted only for an Inv or BackInv and must echo the mask of the
-snoop that its core received: zero for an Inv, the block's bit for the BackInv
-of a block victim in EM, the one block of a region victim's BackInv, and the
-recovered block or region for a recovery. FwdAck and FwdData are accepted only
+accepted only by an eviction or recovery tracker, never by a request tracker,
+and only for a block that a snoop of that tracker named: the block of a block
+victim, a block of a region victim whose BackInv has left, or a block of a
+recovery's mask. InvAck is accepted only for an Inv or BackInv and must echo
+the mask of the snoop that its core received: zero for an Inv, the block's bit
+for the BackInv of a block victim in EM, the one block of a region victim's
+BackInv, and the recovery mask for a recovery. FwdAck and FwdData are accepted only
 for a forward. Anything else is rejected. An Upgrade from the
 recorded owner is an Upgrade from a non-sharer (type 8).
 
@@ -543,7 +545,11 @@ below). Each core writes back every dirty block of
 the mask with WbData and then answers with one InvAck that echoes the address
 and the mask. The slice accepts a WbData of a recovery from a core that has
 not yet answered, after that core's BackInv has left, for any block of the
-mask, and writes it to the LLC. The lock is released after the 128th InvAck.
+mask as sent, and writes it to the LLC. A WbData for a block of the region
+that the mask leaves out is rejected as not expected (type 6), and its data is
+dropped. The slice keeps no record of the blocks already written back, so a
+second WbData for a block of the mask is accepted and written again. The lock
+is released after the 128th InvAck.
 Recovery BackInvs count in CNT_DIRINV.
 
 Other entries that track blocks of the recovered region (block entries and
@@ -696,12 +702,18 @@ way chosen as follows:
 
 Ways are judged as the lookup reads them, so a way that one of the two lookups
 of the set issued just before it rewrites is named again, as it is counted
-again. Note that a lookup that invalidates a lost key and recovers a lost body
-in the same decision logs only the lost key, so the address of that recovery
-is in no record. A corrected error in an invalid way is logged with region
-flag 0 and the address that its stored tag gives, which names no tracked
-block. Writing 1 to ERR_INFO bit 0 clears the way and the region flag with the
-rest of the record.
+again. A corrected error in an invalid way is logged with region flag 0 and the
+address that its stored tag gives, which names no tracked block.
+
+A lookup that reads both a lost key and a lost body logs two errors, and only
+the lost key has a record. The lookup adds 2 to ERR_COUNT and sets the overflow bit,
+as two errors logged one after the other would, and both errors set IRQ_STATUS
+bit 3 (uncorrectable). When the log was empty, the lost key's record becomes
+the first record. The address of the lost body, which the lookup recovers, is
+in no record.
+
+Writing 1 to ERR_INFO bit 0 clears the way and the region flag with the rest
+of the record.
 
 Modes
 -----

@@ -77,6 +77,7 @@ module bzd_dirarray
   logic                          event_corrected;
   logic                          event_uncorrectable;
   logic                          event_log;
+  logic                          event_second;
   logic          [          3:0] event_type;
   logic          [    WAY_W-1:0] event_way;
   bzd_key_t                      event_key;
@@ -242,14 +243,8 @@ module bzd_dirarray
   );
 
   // Find the lowest lost key and the lowest lost body
-  always_comb begin
-    lost_key_way  = '0;
-    lost_body_way = '0;
-    for (int way = NUM_WAYS - 1; way >= 0; way--) begin
-      if (way_ue_key[way]) lost_key_way = WAY_W'(way);
-      if (way_ue_body[way]) lost_body_way = WAY_W'(way);
-    end
-  end
+  assign lost_key_way  = bzd_way_index(bzd_lowest_way(way_ue_key));
+  assign lost_body_way = bzd_way_index(bzd_lowest_way(way_ue_body));
 
   // Log the way of the worst error: the lowest lost key, else the lowest lost body, else the way
   // offered for write-back
@@ -265,11 +260,17 @@ module bzd_dirarray
       event_corrected     <= 1'b0;
       event_uncorrectable <= 1'b0;
       event_log           <= 1'b0;
+      event_second        <= 1'b0;
       event_type          <= ELOG_NONE;
     end else begin
       event_corrected     <= s3_valid && (way_corrected != '0);
       event_uncorrectable <= s3_valid && ((way_ue_body | way_ue_key) != '0);
       event_log           <= s3_valid && ((way_corrected | way_ue_body | way_ue_key) != '0);
+
+      // Log a lost body beside a lost key as a second error. Its own record is dropped, since
+      // the record names a single way and the lost key must stay first.
+      event_second        <= s3_valid && (way_ue_key != '0) && (way_ue_body != '0);
+
       if (way_ue_key != '0) event_type <= ELOG_UE_KEY;
       else if (way_ue_body != '0) event_type <= ELOG_UE_BODY;
       else event_type <= ELOG_CORRECTED;
@@ -292,6 +293,7 @@ module bzd_dirarray
     ev.ev.corrected     = 2'(event_corrected);
     ev.ev.uncorrectable = 2'(event_uncorrectable);
     ev.log_valid        = event_log;
+    ev.log_second       = event_second;
     ev.log.etype        = event_type;
     ev.log.source       = '0;
     ev.log.way          = event_way;

@@ -57,14 +57,13 @@ module tb_bzd_lookup;
   );
 
   bzd_evict u_evict (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .home_id(HOME),
-      .ctl    (ctl),
-      .vic    (vic),
-      .rcv    (rcv),
-      .pace   (pace),
-      .ev     (ev_evict)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ctl  (ctl),
+      .vic  (vic),
+      .rcv  (rcv),
+      .pace (pace),
+      .ev   (ev_evict)
   );
 
   bzd_proto_decide u_decide (
@@ -244,6 +243,7 @@ module tb_bzd_lookup;
       x.ev_array = ev_array.ev;
       x.array_log_valid = ev_array.log_valid;
       x.array_log = ev_array.log;
+      x.array_log_second = ev_array.log_second;
       x.ev_evict = ev_evict.ev;
       x.evict_log_valid = ev_evict.log_valid;
       x.flush_issue = vic.flush_take;
