@@ -78,14 +78,14 @@ with 74,422 flip-flops and 66 macros.
 ========= ============== ========= ============== ============
 Unit      Module         Cells     Area (um2)     Flip-flops
 ========= ============== ========= ============== ============
-ingress   bzd_ingress       33,771        4,929.6        9,217
-dirarray  bzd_dirarray     152,316      198,669.5       10,607
-lookup    bzd_lookup        39,092        5,411.6        6,802
-tracker   bzd_tracker      162,921       23,398.5       34,336
-protocol  bzd_protocol      29,041        4,076.6        6,982
-evict     bzd_evict         34,547        4,618.2        5,609
-csr       bzd_csr            4,042          557.1          885
-total                      455,740      241,661.5       74,438
+ingress   bzd_ingress       33,745        4,927.3        9,217
+dirarray  bzd_dirarray     152,992      198,681.0       10,608
+lookup    bzd_lookup        39,470        5,438.1        6,802
+tracker   bzd_tracker      163,842       23,318.3       34,336
+protocol  bzd_protocol      28,893        4,069.2        6,982
+evict     bzd_evict         34,254        4,581.3        5,609
+csr       bzd_csr            4,006          557.7          886
+total                      457,212      241,573.3       74,440
 ========= ============== ========= ============== ============
 
 The dirarray area includes the macros, which take 176,671 um2 of the total.

@@ -25,12 +25,13 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Size the floorplan, where the 64 way macros take most of the core
-export CORE_UTILIZATION = 50
+# Size the floorplan, where the 64 way macros take most of the core. The halo keeps
+# routing channels between neighbouring macros, which global routing overfilled at 2 um.
+export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 8 8
 
 # Time the reset and give the port clock its latency at clock tree synthesis
 export PRE_CTS_TCL = $(BZD_ROOT)/syn/pnr/clock_tree_timing.tcl
