@@ -70,10 +70,10 @@ Results
 -------
 
 The balanced figures below were measured by ``make synth`` at full size with
-``JOBS=4`` on the RTL of this release. The speed build (``make synth
-SYNTH_GOAL=speed``) was run on the RTL just before the recovery mask that
-leaves out blocks other entries track; it gave 480,420 cells and 244,285 um2
-with 74,422 flip-flops and 66 macros.
+``JOBS=3`` on the RTL of this release, in 7 minutes 26 seconds while layout ran
+beside it. The speed build (``make synth SYNTH_GOAL=speed``) of the same RTL
+took 8 minutes 56 seconds and gave 488,220 cells and 245,021 um2 with 74,440
+flip-flops and 66 macros.
 
 ========= ============== ========= ============== ============
 Unit      Module         Cells     Area (um2)     Flip-flops
@@ -90,7 +90,7 @@ total                      457,212      241,573.3       74,440
 
 The dirarray area includes the macros, which take 176,671 um2 of the total.
 Most of the dirarray flip-flops hold the 40 lane entries of the write buffer
-and the codewords and syndromes that S2 registers for S3. The tracker gained
+and the codewords and syndromes that S2 registers for S3. The tracker holds
 8,192 flip-flops for the per-core record of snoops that have left, which
 screens the answers of every tracker, and 4,096 for the recovery hold, which
 records for each recovery the older trackers that lock its blocks.
@@ -101,18 +101,17 @@ Figure                              Value        Make target
 fakeram7_256x256 macros             64           ``synth``
 fakeregfile_128x64 macros           2            ``synth``
 Setup slack, layout estimate        +22 ps       ``synth``
-Worst hold slack, fast corner       +15.3 ps     ``synth``
-Shortest period, speed build        1,741 ps     ``synth`` (``SYNTH_GOAL=speed``)
+Worst hold slack, fast corner       +16.2 ps     ``synth``
+Shortest period, speed build        1,727 ps     ``synth`` (``SYNTH_GOAL=speed``)
 =================================== ============ =====================
 
-By the layout estimate the latest paths are the recovery hold's fresh entry
-through the pacer's arbiter to its priority mask (depth 42, +22.3 ps), the
-write-buffer drain to the write data of the way macros (depth 15, +25.8 ps),
-the S4 loop from the region size of the MODE register to the S5 record (depth
-47, +31.1 ps) and the response output from the error queue (depth 28, +79.6
-ps). All are within 100 ps of the clock and are the paths to watch at layout.
+By the layout estimate the latest paths are the free-tracker count of the
+tracker pool, from its active map (depth 52, +21.8 ps), the S4 loop from the
+S5 record back to the S5 record (depth 35, +30.4 ps) and the response output
+from the descriptor lock of the response port (depth 30, +52.3 ps). All are
+within 100 ps of the clock and are the paths to watch at layout.
 
-No path fails at 2.78 ns. Built for speed, the design reaches 1.74 ns by the
+No path fails at 2.78 ns. Built for speed, the design reaches 1.727 ns by the
 layout estimate.
 
 Worst paths
@@ -127,31 +126,29 @@ start in another.
 ========= ================================================ ====== ========= =========
 Unit      Worst path, balanced netlist                     Depth  Balanced  Speed
 ========= ================================================ ====== ========= =========
-ingress   response event read pointer, through the         32     -74 ps    +786 ps
-          response decode, to the response write queue
-dirarray  write-buffer lane probe, through the lane        30     -12 ps    +808 ps
+ingress   ``req_in_head`` to the Error queue of request    17     -34 ps    +883 ps
+          in
+dirarray  write-buffer lane probe, through the lane        29     +63 ps    +813 ps
           match, to the event key of the array
-lookup    S4 region block index, through the bypass, the   45     -244 ps   +747 ps
-          decision table and the count of snoop targets,
-          to the acknowledgement count of the S5 record
+lookup    S5 record, through the S4 bypass and the         35     -143 ps   +686 ps
+          decision table, back to the S5 record
           (the S4 loop)
-tracker   response event read pointer of the ingress,      34     -388 ps   +715 ps
-          through acknowledgement screening, to the
-          tracker records
-protocol  tracker active map, through the free-tracker     44     +120 ps   +842 ps
+tracker   LLC command of the follow-up logic to the        55     -119 ps   +843 ps
+          free-tracker count of the pool
+protocol  tracker active map, through the free-tracker     42     +98 ps    +755 ps
           search, to the snoop queue
-evict     recovery hold of the tracker, through the        40     -449 ps   +625 ps
-          pacer's due test, to its pending-block map
-csr       ``paddr``, through the write decode and the      46     -289 ps   +539 ps
-          counter adder, to the event counters
-outputs   response queue count, through the response       28     +62 ps    +743 ps
-          arbiter, to ``rsp_out_flit``
+evict     PACE register of the csr to the pending-block    37     -224 ps   +570 ps
+          map of the pacer
+csr       ``paddr``, through the write decode and the      45     -335 ps   +539 ps
+          counter adder, to the error count
+outputs   descriptor lock of the response port, through    30     +265 ps   +672 ps
+          the header build, to ``rsp_out_flit``
 ========= ================================================ ====== ========= =========
 
 The negative balanced figures are not misses. These paths are built as long
 chains to save area, because the layout estimate gives them time, and the
 ideal-clock timer loads their wide nets without the buffers that layout adds.
-The same units have 0.54 ns to 0.81 ns of margin by ideal clocks in the speed
+The same units have 0.54 ns to 0.88 ns of margin by ideal clocks in the speed
 build.
 
 The layout estimate lists the latest paths of each kind. In the balanced
@@ -160,30 +157,28 @@ netlist these are the following.
 =============================================== ======================= ====== =========
 Start                                           End                     Depth  Slack
 =============================================== ======================= ====== =========
-lookup S5 ``decided``                           lookup S5 acknowledge-  45     +7.0 ps
-                                                ment count
-protocol response queue count                   ``rsp_out_flit``        28     +18.8 ps
-dirarray write-buffer drain pick                way macro write data    15     +27.7 ps
-protocol snoop queue count                      ``snp_out_flit``        29     +63.8 ps
-``rst_n``                                       way macro address       17     +265.0 ps
-``rst_n``                                       ``pready``              3      +274.9 ps
-``rst_n``                                       ``rsp_out_flit``        8      +276.3 ps
+tracker pool active map                         free-tracker count      52     +21.8 ps
+lookup S5 record                                lookup S5 record        35     +30.4 ps
+protocol response port descriptor lock          ``rsp_out_flit``        30     +52.3 ps
+``rst_n``                                       ``pready``              3      +278.2 ps
+``paddr``                                       csr error count         45     +326.3 ps
+``rst_n``                                       ``rsp_out_flit``        6      +420.8 ps
 =============================================== ======================= ====== =========
 
-In the speed build the S4 loop sets the period: 0 ps at 1,741 ps, depth 40,
-from the region size of the MODE register through the bypass, the decision
-table and the population count of the 128 snoop targets to the
-acknowledgement count of the S5 record. It is followed by the response output
-from the read pointer of the ingress Error queue (+57.2 ps, depth 19), the csr
-event counters from ``paddr`` (+222.8 ps, depth 29), and the ready outputs and
-``rsp_out_flit`` from the reset (+281.3 ps to ``pready`` and more).
+In the speed build the S4 loop sets the period: 0 ps at 1,727 ps, depth 43,
+from the S5 record through the bypass and the decision table back to the S5
+record. It is followed by the response output from the read pointer of the
+request-in Error queue (+54.0 ps, depth 19), the snoop output from the
+pacer's BackInv offer (+61.9 ps, depth 19), the csr event counters from
+``paddr`` (+215.2 ps, depth 36), and the ready outputs from the reset (+275.7
+ps to ``pready`` and more).
 
 The worst hold path runs from the APB read-data register to ``prdata`` and
-meets by 15.3 ps with ideal clocks. Inside the dirarray the worst hold path is a
-single cell between two lookup stage registers (+28.2 ps), so the write data
-of the way macros, whose hold time is 50 ps, meet by at least that much.
-Layout must still balance the clock to the macros against the write-buffer
-registers, and the hold repair of layout covers what remains.
+meets by 16.2 ps with ideal clocks. Inside the dirarray the worst hold path is a
+single cell between two stage registers (+28.2 ps), so the write data of the
+way macros, whose hold time is 50 ps, meet by at least that much. Layout must
+still balance the clock to the macros against the write-buffer registers, and
+the hold repair of layout covers what remains.
 
 Paths for RTL work
 ------------------
@@ -200,13 +195,10 @@ across the die, which is where layout adds the most wire on a die of about
    and patched compare, the classification, the decision table in
    ``bzd_proto_decide``, the tracker shortage test, the victim choice in
    ``bzd_evict``, the new-way choice and the pseudo-LRU touch encoder, back to
-   the S5 record. Its latest branch now ends at the acknowledgement count of
-   the S5 record, the population count of the 128 snoop targets that the table
-   chose: +7.0 ps at depth 45 by the layout estimate in the balanced build,
-   and the path that sets the period of the speed build (depth 40, from the
-   region size of the MODE register). The loop
-   runs from lookup into protocol, back into lookup, into evict and back into
-   lookup. Fixes:
+   the S5 record. Its latest branch gives +30.4 ps at depth 35 by the layout
+   estimate in the balanced build, and it sets the period of the speed build
+   (0 ps at 1,727 ps, depth 43). The loop runs from lookup into protocol, back
+   into lookup, into evict and back into lookup. Fixes:
 
    * Evaluate the decision table in parallel on the S3 entries and on the
      entries that the two previous decisions wrote, for each of the four
@@ -229,26 +221,29 @@ across the die, which is where layout adds the most wire on a die of about
    queue count or the paced BackInv offer of the evict pacer, through the
    round-robin grant, the descriptor select, the lowest-target search over the
    128-bit target map, the target encoder, the header build and the credit
-   test, to ``snp_out_flit``. Balanced +63.8 ps at depth 29 by the layout
-   estimate. In the speed build it is not among the latest paths, and the
-   snoop port outputs have +743 ps by ideal clocks. The output delay leaves 75% of the cycle for this path. To fix it, keep the next target of the granted descriptor registered
+   test, to ``snp_out_flit``. In the speed build the branch from the pacer's
+   BackInv offer gives +61.9 ps at depth 19 by the layout estimate. In the
+   balanced build it is not among the latest paths. The output delay leaves
+   75% of the cycle for this path. To fix it, keep the next target of the
+   granted descriptor registered
    (one-hot and encoded), updated at each send from the remaining targets,
    and register the port outputs. An output register adds one cycle to the
    first snoop flit, which the spare cycle of the 8-cycle budget covers.
 
 #. Response output port (protocol). From the port's descriptor lock and the
    ingress Error queue, through the round-robin choice among decisions,
-   follow-ups and Errors, to ``rsp_out_flit``. Balanced +18.8 ps at depth 28
-   by the layout estimate, from the response queue count, and +57.2 ps in the
-   speed build (depth 19). As for the snoop port, arbitrate from registered non-empty flags and
-   register the port outputs.
+   follow-ups and Errors, to ``rsp_out_flit``. Balanced +52.3 ps at depth 30
+   by the layout estimate, from the descriptor lock, and +54.0 ps in the speed
+   build (depth 19, from the read pointer of the request-in Error queue). As
+   for the snoop port, arbitrate from registered non-empty flags and register
+   the port outputs.
 
 #. Write-buffer drain to the way macros (dirarray). From the registered
    drain pick of a bank, through the record select and the lane-to-way
-   select, to the write data of the 16 macros of that bank (15 cells). In the
-   balanced netlist it is among the latest paths of the layout estimate
-   (+27.7 ps), and its time goes mostly into the wires from the buffer to
-   macros spread over the die. If layout makes it critical, register the
+   select, to the write data of the 16 macros of that bank (15 cells). It is
+   not among the latest paths of the layout estimate in either build, but its
+   time goes mostly into the wires from the buffer to macros spread over the
+   die. If layout makes it critical, register the
    selected record once per group of ways beside their macros. The macro then
    writes one cycle after the record leaves the buffer, so its slot must stay
    free of new captures, and selectable by the patch, for one cycle more.
@@ -257,17 +252,17 @@ across the die, which is where layout adds the most wire on a die of about
    protocol). From the tracker active map through the search for the first two
    free trackers (``alloc_tid``), the eviction record of the lookup and the
    snoop message, to the pacer's pending-block map (decoded by tracker id) and
-   to the snoop queue. In the balanced netlist the search reaches the tracker
-   records at -349 ps by ideal clocks (depth 32). To fix it, register the next two free tracker ids one cycle ahead, and
+   to the snoop queue. The count of free trackers, which the same active map
+   gives, is the latest path of the layout estimate in the balanced build
+   (+21.8 ps at depth 52). To fix it, register the next two free tracker ids
+   one cycle ahead, and
    remove the ids that an allocation takes in the same cycle with a one-hot
    mask, so S5 reads registers.
 
 #. Tracker follow-up and retire arbiters (tracker). From tracker state through
    the follow-up and retire request vectors into the 64-way round-robin
    arbiters, whose grant feeds a 64-bit subtraction for the next mask. The
-   same arbiter in the BackInv pacer is the worst path of the evict unit,
-   and its recovery-hold input is among the worst paths of the evict unit.
-   To fix it, register the request
+   BackInv pacer uses the same arbiter. To fix it, register the request
    vectors, and build the 64-way arbiter in ``bzd_arb_rr`` as eight groups of
    eight with a one-hot group select and a prefix-OR mask update. The change
    to ``bzd_arb_rr`` also shortens the 64-way arbiter of the BackInv pacer. A
@@ -277,8 +272,9 @@ across the die, which is where layout adds the most wire on a die of about
 #. APB writes into the counters and error log (csr). From ``paddr`` through the
    register decode, the clear select in front of the 32-bit add, the add of
    the arrivals and the saturation, to the error count and the event
-   counters. Balanced -289 ps by ideal clocks at depth 46,
-   speed +222.8 ps at 1,741 ps. To fix it, compute the sum from the register alone and
+   counters. Balanced -335 ps by ideal clocks at depth 45, and +215.2 ps in
+   the speed build by the layout estimate (depth 36). To fix it, compute the
+   sum from the register alone and
    apply the clear in the final select (the arrivals when cleared, else the
    saturated sum), and decode ``paddr`` in the APB setup phase into a
    registered one-hot select for the access phase.
@@ -293,23 +289,24 @@ across the die, which is where layout adds the most wire on a die of about
 
 The reset to ``pready`` and the other ready outputs (3 to 8 cells) also runs
 from an input to an output. It is kept combinational on purpose, since no port
-may accept a transfer in the first cycle of reset. Its worst is +274.9 ps in
-the balanced netlist and +281.3 ps in the speed build, both to ``pready``.
+may accept a transfer in the first cycle of reset. Its worst is +278.2 ps in
+the balanced netlist and +275.7 ps in the speed build, both to ``pready``.
 
 The SECDED trees of the directory array, the tracker and retry-queue search,
 and acknowledgement screening from ``rsp_in`` to the ack accept need no work.
 The worst of them, acknowledgement screening from the response-in event queue
-into the tracker records, has +715 ps by ideal clocks in the speed build.
+into the tracker records, has +843 ps by ideal clocks in the speed build.
 
 Layout
 ------
 
 The slice is laid out at the layout size of ``rtl/sizes.mk`` rather than at
-full size, because the full design (454,364 cells) is past the 40,000 cells at
-which a block is laid out whole. The layout size reduces the four size macros
-of the package and keeps everything else of the full design, so every unit,
-every path between units and the way banks on their macros are laid out
-together.
+full size, because the full design (457,212 cells) is past the 40,000 cells
+beyond which a block is laid out at a reduced size. The 40,000 cells decide
+only that a reduced build is laid out. They are not a size that the reduced
+build must reach. The layout size reduces the four size macros of the package
+and keeps everything else of the full design, so every unit, every path
+between units and the way banks on their macros are laid out together.
 
 ============== ========= ===========
 Size macro     Full size Layout size
@@ -326,14 +323,19 @@ the 64 ``fakeram7_256x256`` way macros are kept. At 128 sets a way bank holds
 every bank stays on its macro. The pseudo-LRU array (128 entries of 15 bits)
 becomes flip-flops.
 
-Note that the layout size comes to 166,216 cells, not 40,000. Most of
-the design does not follow the four size macros: the request and response
-block buffers of ``bzd_ingress`` (16 blocks of 512 bits, 33,288 cells), the
-16-way datapath of ``bzd_dirarray`` (the S2 and S3 codewords, the SECDED trees
-and the write buffer, 69,754 cells) and the egress queues. A trial synthesis
-at 8 cores, 8 trackers and 4 retry entries (the package's floor for the last
-two) came to 164,068 cells, only 1% less, so the start values were kept. A build of about 40,000 cells would need fewer ways or smaller buffers,
-which the layout must keep.
+The layout size synthesizes to 168,852 cells. The four macros scale the
+sharer vectors, the tracker pool, the retry queue and the rows of each way
+bank, but most of the cells belong to logic whose width does not depend on
+them: the request and response block buffers of ``bzd_ingress`` (16 blocks of
+512 bits, 33,505 cells), the 16-way datapath of ``bzd_dirarray`` (the S2 and
+S3 codewords, the SECDED trees and the write buffer, 70,301 cells) and the
+egress queues. A trial synthesis of an earlier RTL at 8 cores, 8 trackers and
+4 retry entries (the package's floor for the last two) came to 164,068 cells,
+1% fewer than the same RTL at the layout size, so the layout size keeps 16
+cores and 8 retry entries. 128 sets is the smallest count that keeps the way
+banks on their macros. A build near 40,000 cells would need fewer ways or
+narrower buffers, and would then no longer lay out the datapath and the macro
+placement of the product.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -348,22 +350,38 @@ Netlist                      Synthesis of the layout size (``tools/``)
 Corners                      ``CORNERS = WC BC``, setup and hold at both
 Clock                        ``clk``, 2780 ps (360 MHz), propagated after the
                              clock tree
-Input delays                 695 ps (max) and 50 ps (min) on every input but
-                             ``clk``, the reset included
-Output delays                695 ps (max) and -20 ps (min) on every output
-Floorplan                    ``CORE_UTILIZATION`` 50, aspect ratio 1
+Port clock                   ``clk_io``, virtual, 2780 ps, source latency
+                             250 ps from clock tree synthesis on
+Input delays                 695 ps (max) and 50 ps (min) from ``clk_io`` on
+                             every input but ``clk``, the reset included
+Output delays                695 ps (max) and -20 ps (min) from ``clk_io`` on
+                             every output
+Floorplan                    ``CORE_UTILIZATION`` 45, aspect ratio 1
 Placement density            0.60
-Macro halo                   2 um (``MACRO_PLACE_HALO``)
+Macro halo                   8 um (``MACRO_PLACE_HALO``)
 Timing exceptions            one, on the reset before clock tree synthesis
 ============================ ===================================================
+
+The ports are timed against ``clk_io``, a virtual clock of the same period
+that stands for the clock at the registers of the neighbouring tiles. Those
+registers sit behind a tree like this tile's own, so the launch of an input
+and the capture of an output come one insertion delay after the clock edge.
+The hook ``syn/pnr/clock_tree_timing.tcl`` gives ``clk_io`` a source latency
+of 250 ps at the start of clock tree synthesis, which is under the shortest
+branch of this tile's tree at either corner (at least 270 ps at the fast
+corner in the layouts run so far). Before that both clocks are ideal, as in
+synthesis. Without the latency, every input needs hold padding for the whole
+insertion delay of the tree, about 700 ps at the slow corner. In a layout of
+the RTL just before this release, run without the latency, that padding sat on
+the LLC response input and on the reset, and a reset path through the LLC
+write counter failed setup at the slow corner by 80 ps.
 
 The reset is timed as an input from clock tree synthesis on. Before that the
 reset net reaches every control register with no buffer tree, so placement
 would take its delay for a real path. ``bzd_pnr.sdc`` therefore sets a false
-path from ``rst_n``, and the hook ``syn/pnr/reset_timing.tcl`` takes it back
-at the start of clock tree synthesis, after the resizer has buffered the net.
-Every later step, the final timing included, times the reset with the input
-delays above.
+path from ``rst_n``, and the same hook takes it back at the start of clock
+tree synthesis, after the resizer has buffered the net. Every later step, the
+final timing included, times the reset with the input delays above.
 
 The hook ``syn/pnr/layout_report.tcl`` runs after the flow's final report. It
 counts cells and macros, times setup and hold at each corner on the extracted

@@ -1724,32 +1724,26 @@ Results
 ^^^^^^^
 
 ``make gls`` gave the results below on the full-size balanced netlist of
-``make synth`` (454,199 cells) with ``BUILD_JOBS=1``, built into a folder of
-its own on 8 shared cores while the speed build of synthesis ran beside it.
+``make synth`` (457,212 cells) for the RTL of this release, with
+``BUILD_JOBS=2``, on 8 shared cores while layout ran beside it.
 
 ==================== ======== ========================================= ===========
 Test                 Result   Figures                                   Time
 ==================== ======== ========================================= ===========
-``gls_reset``        pass     ``req_in_ready`` high from cycle 256      12 s, build
+``gls_reset``        pass     ``req_in_ready`` high from cycle 256      9 s, build
                               after reset, ReadSend 6 cycles after the  and run
                               GetS, 24 APB reads, 800 cycles checked
-``gls_top_directed`` pass     six cases, seed 1, no difference from     401 s build,
-                              the design                                330 s run
+``gls_top_directed`` pass     six cases, seed 1, no difference from     146 s build,
+                              the design                                172 s run
 ==================== ======== ========================================= ===========
 
-The whole target took 12 minutes 26 seconds. It also passed, in 12 minutes
-24 seconds, on the netlist of the RTL before the build sizes were added
-(453,968 cells). On the netlist of the
-RTL before the ECC log fields and the answers judged at arrival (454,364
-cells) both tests also passed, with a harness build of
-1,192 seconds and a run of 109 seconds under a load average near 40, after
-one attempt had been stopped by the kernel for lack of memory while other
-builds shared the machine.
+The whole target took 5 minutes 30 seconds.
 
-Outside the target, the build of the pair for that earlier netlist also ran
-two other groups with seed 1. ``top_registers`` passed in 438 seconds and
-``top_reset``, with resets in mid-traffic and inside messages, passed in 596
-seconds, both with no difference from the design.
+On an earlier netlist, the build of the pair also ran two other groups with
+seed 1. ``top_registers`` passed in 438 seconds and ``top_reset``, with resets
+in mid-traffic and inside messages, passed in 596 seconds, both with no
+difference from the design. They have not been run on the netlist of this
+release.
 
 Two planted faults show that the checks can fail. With the reset left out of
 a copy of ``tb_bzd_gls_reset``, the four-state run of the RTL reports unknown

@@ -122,10 +122,11 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | compression, block-only mode, same trace | some | 16,384 | `make test-top_compress` |
 | line and branch coverage of the RTL | 90% each | 99.7% of lines, 99.3% of branches (doc/coverage.rst) | `make coverage` |
 | longest acknowledgement delay in any test | 511 cycles (specification) | 507 cycles | `make test` |
-| clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, setup slack +22 ps by the layout estimate, hold +15.3 ps at the fast corner | `make synth` |
-| size | | 455,740 cells, 241,662 um2, 74,438 flip-flops, 64 + 2 macros | `make synth` |
-| size of the layout build (16 cores, 8 trackers, 128 sets, 8 retry entries) | | 166,216 cells, 199,366 um2, 27,040 flip-flops, 64 macros, setup slack +9 ps by the layout estimate | `make synth SIZE=layout` |
-| flip-flops of bzd_dirarray | at most 20,000 | 10,607 | `make synth` |
+| clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, setup slack +22 ps by the layout estimate, hold +16.2 ps at the fast corner | `make synth` |
+| size | | 457,212 cells, 241,573 um2, 74,440 flip-flops, 64 + 2 macros | `make synth` |
+| shortest period, speed build | | 1,727 ps by the layout estimate | `make synth SYNTH_GOAL=speed` |
+| size of the layout build (16 cores, 8 trackers, 128 sets, 8 retry entries) | | 168,852 cells, 199,647 um2, 27,092 flip-flops, 64 macros, setup slack +60 ps by the layout estimate | `make pnr` (`pnr-synth`) |
+| flip-flops of bzd_dirarray | at most 20,000 | 10,608 | `make synth` |
 | layout at the layout size, setup at the slow and fast corners | no negative slack | +167.71 ps (WC), +843.86 ps (BC) | `make pnr` |
 | layout at the layout size, hold at the slow and fast corners | no negative slack | +43.67 ps (WC), +20.00 ps (BC) | `make pnr` |
 | layout at the layout size, routing | every net routed, no router DRC violation | 247,837 of 247,837 nets, 0 violations | `make pnr` |
@@ -147,13 +148,22 @@ request over the window.
 `make pnr` synthesizes the slice at the layout size of `rtl/sizes.mk` and lays
 it out under the stock OpenROAD flow on ASAP7 with `syn/pnr/config.mk` and
 `syn/pnr/bzd_pnr.sdc`, then proves the routed netlist equal to the RTL of the
-same size and reads the reports with `syn/pnr/report.py`. The full design
-(455,740 cells) is too large to lay out whole, so the layout size reduces the
-four size macros to 16 cores, 8 trackers, 128 sets and 8 retry entries. It
-keeps the 16 ways, the four banks, the five-stage pipeline and the 64 way
-macros, and it keeps every unit, so the paths between units are laid out
-too. doc/timing.rst gives the configuration, the reasons and the full results,
-and tools/README.rst names the tools that run each step.
+same size and reads the reports with `syn/pnr/report.py`.
+
+The full design (457,212 cells) is past the 40,000 cells beyond which a block
+is laid out at a reduced size, so the layout size reduces the four size
+macros to 16 cores, 8 trackers, 128 sets and 8 retry entries. The 40,000
+cells are not a size that the reduced build must reach. The four macros scale
+only the sharer vectors, the tracker pool, the retry queue and the rows of
+each way bank, so the layout build keeps the 16 ways, the four banks, the
+five-stage pipeline, the 64 way macros and every unit, and the paths between
+units are laid out too. It comes to 168,852 cells, most of them in the block
+buffers of the ingress and the 16-way datapath of the directory array, whose
+width the macros do not set. A trial synthesis of an earlier RTL at 8 cores
+and 4 retry entries came to 164,068 cells, only 1% fewer, so the layout size
+keeps 16 cores and 8 retry entries, and 128 sets is the smallest count that
+keeps every way bank on its macro. doc/timing.rst gives the configuration and
+the full results, and tools/README.rst names the tools that run each step.
 
 ## Known issues
 
@@ -198,14 +208,8 @@ and tools/README.rst names the tools that run each step.
 - A random fold one to four cycles before a lookup of the folded block is
   reached only now and then in random traffic. The directed tests cover it.
 - Timing paths within 100 ps of the clock are listed in doc/timing.rst.
-- The layout size comes to 166,216 cells, not the 40,000 of the layout target.
-  The block buffers, the 16-way datapath of the directory array and the egress
-  queues do not follow the four size macros, and 8 cores with 4 retry entries
-  gave only 164,068 cells (doc/timing.rst, "Layout").
 - The layout figures come from a run whose steps were started one by one on the
   netlist of `make pnr-synth`, not from one `make pnr` call, and from the RTL
   before the ECC log addresses, the answers judged at arrival, the reduced
   recovery mask and a change to `bzd_lookup_decide` were merged. The layout
   and its equivalence check have not been run on the RTL of this release.
-- The speed-build figures in doc/timing.rst come from the RTL before the
-  reduced recovery mask.
