@@ -264,7 +264,7 @@ pnr-synth:
 	  test -f $$input || missing="$$missing $$input"; \
 	done; \
 	if [[ -n $$missing ]]; then echo "pnr-synth: missing inputs:$$missing"; exit 1; fi
-	@rm -rf $(PNR_FLOW_DIR) $(PNR_EQUIV)
+	@rm -rf $(PNR_FLOW_DIR) $(PNR_EQUIV) $(PNR_RUNTIME)
 	@mkdir -p $(PNR_SYNTH_DIR)
 	@echo "PNR synthesis at the $(PNR_SIZE) size: $(SIZE_$(PNR_SIZE))"
 	@set -o pipefail; $(call pnr_time,synthesis,$(call pnr_synth_run,$(TOP),$(SDC),$(PNR_NETLIST),$(PNR_STAGES),$(PNR_REFERENCE),$(call size_defines,$(PNR_SIZE)) -f $(RTL_LIST)) 2>&1 | tee $(PNR_SYNTH_DIR)/synth.log)
@@ -272,6 +272,7 @@ pnr-synth:
 pnr-layout:
 	@test -s $(PNR_NETLIST) || { echo "pnr-layout: $(PNR_NETLIST) is missing, run make pnr-synth"; exit 1; }
 	@rm -rf $(PNR_FLOW_DIR) $(PNR_EQUIV)
+	@if [[ -f $(PNR_RUNTIME) ]]; then sed -i '/^equivalence /d' $(PNR_RUNTIME); fi
 	@mkdir -p $(PNR_FLOW_DIR)
 	@echo "PNR layout in $(PNR_FLOW_DIR)"
 	@$(call pnr_time,layout,$(call pnr_flow_run,$(PNR_FLOW_DIR),$(PNR_CONFIG),$(PNR_NETLIST),finish,$(PNR_DIR)/layout.log))
