@@ -368,10 +368,10 @@ registers sit behind a tree like this tile's own, so the launch of an input
 and the capture of an output come one insertion delay after the clock edge.
 The hook ``syn/pnr/clock_tree_timing.tcl`` gives ``clk_io`` a source latency
 of 250 ps at the start of clock tree synthesis, which is under the shortest
-branch of this tile's tree at either corner (at least 270 ps at the fast
-corner in the layouts run so far). Before that both clocks are ideal, as in
+branch of this tile's tree at either corner (327 ps at the fast corner in the
+layout below). Before that both clocks are ideal, as in
 synthesis. Without the latency, every input needs hold padding for the whole
-insertion delay of the tree, about 700 ps at the slow corner. In a layout of
+insertion delay of the tree, over 500 ps at the slow corner. In a layout of
 the RTL just before this release, run without the latency, that padding sat on
 the LLC response input and on the reset, and a reset path through the LLC
 write counter failed setup at the slow corner by 80 ps.
@@ -416,50 +416,65 @@ the netlists equal. Each of the four steps can also be run alone, for example
 Layout results
 ~~~~~~~~~~~~~~
 
-The figures below are from one run of the flow with ``syn/pnr/config.mk``
-as it stands, on the netlist that ``make pnr-synth`` wrote for the RTL before
-the ECC log addresses, the answers judged at arrival and a change to the
-decision stage of ``bzd_lookup_decide`` were merged (the flow
-was given a netlist that is byte for byte the same). The layout has not been
-run on the later RTL. The steps were run one by one, not by a single
-``make pnr``. The machine was shared
-and heavily loaded during the run (a load average of 30 to 50 on 8 cores), so
-the run times are long.
+The figures below are from one ``make pnr BUILD=... JOBS=4`` call on the RTL of
+this release, with ``syn/pnr/config.mk`` and ``syn/pnr/bzd_pnr.sdc`` as they
+stand. The call took 47 minutes 14 seconds and exited 0, while the machine's
+8 cores were shared with other builds (a load average of about 12 to 17), a
+second layout among them.
 
 =================================== ============ ============================
 Figure                              Target       Measured
 =================================== ============ ============================
-Cells after synthesis                            166,216 (27,040 flip-flops)
+Cells after synthesis                            168,852 (27,092 flip-flops)
 Way macros (``fakeram7_256x256``)   64           64
-Standard cells after layout                      240,333
-Standard-cell area                               29,375 um2
+Standard cells after layout                      254,272
+Standard-cell area                               30,276 um2
 Macro area                                       178,752 um2
-Die                                              639.6 um by 639.6 um
-Utilization of the core                          51.6% of 403,722 um2
-Setup worst slack, slow corner (WC) 0 ps or more +167.71 ps, TNS 0
-Hold worst slack, slow corner (WC)  0 ps or more +43.67 ps, TNS 0
-Setup worst slack, fast corner (BC) 0 ps or more +843.86 ps, TNS 0
-Hold worst slack, fast corner (BC)  0 ps or more +20.00 ps, TNS 0
-Signal nets routed                  all          247,837 of 247,837
+Die                                              674.4 um by 674.4 um
+Utilization of the core                          46.5% of 449,232 um2
+Setup worst slack, slow corner (WC) 0 ps or more +192.01 ps, TNS 0
+Hold worst slack, slow corner (WC)  0 ps or more +46.13 ps, TNS 0
+Setup worst slack, fast corner (BC) 0 ps or more +888.63 ps, TNS 0
+Hold worst slack, fast corner (BC)  0 ps or more +15.00 ps, TNS 0
+Signal nets routed                  all          261,746 of 261,746
 Router DRC violations               0            0
 Routed netlist equal to the RTL     proved       proved (exit 0), 64 macros
                                                  compared at their pins
-Run time, synthesis                              191 s
-Run time, layout                                 6,087 s
-Run time, equivalence                            621 s
+Run time, synthesis                              188 s
+Run time, layout                                 2,352 s
+Run time, equivalence                            287 s
 =================================== ============ ============================
 
 The standard cells after layout count every cell but the fill and tap cells.
-Layout added 10,987 tie cells (one for each constant pin, most of them on the
-unused write-data bits of the way macros), 2,114 clock buffers, and 44,809
-buffers and 19,029 inverters for timing repair. Slack is timed on the
-parasitics that the router's extraction gives for the routed design. The
-synthesis time is that of the run whose netlist was laid out. A second
-synthesis of the same RTL, under a heavier load, took 1,508 s and wrote the
-same netlist.
+Layout added 11,069 tie cells (one for each constant pin, most of them on the
+unused write-data bits of the way macros), 1,226 clock buffers and 33,735 hold
+buffers, and the rest of the growth is buffering and sizing for setup. Slack
+is timed on the parasitics that the router's extraction gives for the routed
+design. The worst setup path at the slow corner runs from ``paddr`` into the
+error count of the csr, and the worst hold path at the fast corner ends at a
+tag register of S3 in the dirarray. The clock tree reaches its registers and
+macros after 532 ps to 622 ps at the slow corner and 327 ps to 379 ps at the
+fast corner.
 
-Global routing was the longest step (33 minutes). It ended with an overflow of
-2,124 tracks around the dirarray logic between the macros in the middle of
-the die, which detailed routing then cleared to no violations. A trial with
-``CORE_UTILIZATION`` 40 and a density of 0.50, which would leave more room
-there, was stopped at global placement because it could not finish in time.
+================================== ==========
+Layout stage                       Time
+================================== ==========
+Floorplan, macros and pins         2.5 min
+Global placement                   12 min
+Resizing and detailed placement    3.5 min
+Clock tree and its repair          7.5 min
+Global routing and repair          4.5 min
+Detailed routing                   3.5 min
+Fill, GDS merge and reports        3.5 min
+================================== ==========
+
+The first run of ``make pnr`` on this RTL, with a macro halo of 2 um and a
+core utilization of 50%, stopped in global routing (GRT-0116). About 3,500
+nets had to cross a channel beside two way macros of one way that offered
+2,800 tracks, and 2.5% of the die was over its routing capacity. The halo of
+8 um and the utilization of 45% in ``config.mk`` leave wider channels between
+the macros. A run beside it with a utilization of 40%, a placement density of
+0.50 and a halo of 4 um also routed with no violation and met timing at both
+corners (+208.45 ps setup and +16.81 ps hold as the worst) on a die of
+715.1 um, and its routed netlist was also proved equal to the RTL. The
+settings of the run above were kept.

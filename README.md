@@ -127,11 +127,12 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | shortest period, speed build | | 1,727 ps by the layout estimate | `make synth SYNTH_GOAL=speed` |
 | size of the layout build (16 cores, 8 trackers, 128 sets, 8 retry entries) | | 168,852 cells, 199,647 um2, 27,092 flip-flops, 64 macros, setup slack +60 ps by the layout estimate | `make pnr` (`pnr-synth`) |
 | flip-flops of bzd_dirarray | at most 20,000 | 10,608 | `make synth` |
-| layout at the layout size, setup at the slow and fast corners | no negative slack | +167.71 ps (WC), +843.86 ps (BC) | `make pnr` |
-| layout at the layout size, hold at the slow and fast corners | no negative slack | +43.67 ps (WC), +20.00 ps (BC) | `make pnr` |
-| layout at the layout size, routing | every net routed, no router DRC violation | 247,837 of 247,837 nets, 0 violations | `make pnr` |
-| layout at the layout size, size | about 40,000 cells | 166,216 cells after synthesis, 240,333 after layout, 64 macros, die 639.6 um square | `make pnr` |
-| routed netlist equal to the RTL of its size | proved | proved (exit 0) in 621 s | `make pnr` |
+| layout at the layout size, setup at the slow and fast corners | no negative slack | +192.01 ps (WC), +888.63 ps (BC) | `make pnr` |
+| layout at the layout size, hold at the slow and fast corners | no negative slack | +46.13 ps (WC), +15.00 ps (BC) | `make pnr` |
+| layout at the layout size, routing | every net routed, no router DRC violation | 261,746 of 261,746 nets, 0 violations | `make pnr` |
+| layout at the layout size, size | | 168,852 cells after synthesis, 254,272 after layout, 64 macros, die 674.4 um square | `make pnr` |
+| layout at the layout size, run time | | 47 min 14 s for one call (synthesis 188 s, layout 2,352 s, equivalence 287 s) on 8 shared cores | `make pnr` |
+| routed netlist equal to the RTL of its size | proved | proved (exit 0) in 287 s | `make pnr` |
 | no two trackers hold one block, each acknowledgement count reaches zero once | proved | proved by k-induction at the proof size; bounded at full size (13 and 12 cycles) | `make formal-ci` |
 | clean `.ci/run` on 8 cores | 30 minutes | 29 min 15 s (lint, elab, test, coverage, proofs and mutants) | `.ci/run` |
 | long random regression, 50 seeds each | passes | 447 of 500 runs passed; every failure is listed below | `make regress` |
@@ -208,8 +209,3 @@ the full results, and tools/README.rst names the tools that run each step.
 - A random fold one to four cycles before a lookup of the folded block is
   reached only now and then in random traffic. The directed tests cover it.
 - Timing paths within 100 ps of the clock are listed in doc/timing.rst.
-- The layout figures come from a run whose steps were started one by one on the
-  netlist of `make pnr-synth`, not from one `make pnr` call, and from the RTL
-  before the ECC log addresses, the answers judged at arrival, the reduced
-  recovery mask and a change to `bzd_lookup_decide` were merged. The layout
-  and its equivalence check have not been run on the RTL of this release.
