@@ -469,7 +469,7 @@ Fill, GDS merge and reports        3.5 min
 ================================== ==========
 
 The first run of ``make pnr`` on this RTL, with a macro halo of 2 um and a
-core utilization of 50%, stopped in global routing (GRT-0116). About 3,500
+core utilization of 50%, stopped in global routing with congestion. About 3,500
 nets had to cross a channel beside two way macros of one way that offered
 2,800 tracks, and 2.5% of the die was over its routing capacity. The halo of
 8 um and the utilization of 45% in ``config.mk`` leave wider channels between
