@@ -469,12 +469,12 @@ Fill, GDS merge and reports        3.5 min
 ================================== ==========
 
 The first run of ``make pnr`` on this RTL, with a macro halo of 2 um and a
-core utilization of 50%, stopped in global routing with congestion. About 3,500
-nets had to cross a channel beside two way macros of one way that offered
-2,800 tracks, and 2.5% of the die was over its routing capacity. The halo of
-8 um and the utilization of 45% in ``config.mk`` leave wider channels between
-the macros. A run beside it with a utilization of 40%, a placement density of
-0.50 and a halo of 4 um also routed with no violation and met timing at both
-corners (+208.45 ps setup and +16.81 ps hold as the worst) on a die of
-715.1 um, and its routed netlist was also proved equal to the RTL. The
-settings of the run above were kept.
+core utilization of 50%, stopped in global routing with congestion. About
+3,500 nets had to cross a channel beside two way macros of one way that
+offered 2,800 tracks, and 2.5% of the die was over its routing capacity. The
+halo of 8 um and the utilization of 45% in ``config.mk`` leave wider channels
+between the macros. A trial beside the run above, with a utilization of 40%, a
+placement density of 0.50 and a halo of 4 um given on the command line, routed
+with no violation as well, met timing at both corners (+208.45 ps setup and
++16.81 ps hold as the worst) on a die of 715.1 um, and was proved equal to the
+RTL. The settings of the run above were kept.
