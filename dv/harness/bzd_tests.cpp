@@ -45,7 +45,7 @@ bool start(Env& env) {
 
 bool finish(Env& env, const char* what) {
   env.drain();
-  env.ack_delay.report();
+  env.report_delays();
   bool ok = !env.failed();
   std::printf("%s %s\n", ok ? "PASS" : "FAIL", what);
   return ok;
@@ -1263,6 +1263,7 @@ int main(int argc, char** argv) {
     ok &= passed;
   }
   bzd::print_slice_measures();
+  bzd::print_run_ack_delay();
   std::printf("TEST %s %s seed %llu\n", ok ? "PASSED" : "FAILED", name.c_str(), (unsigned long long)seed);
   return ok ? 0 : 1;
 }
