@@ -369,12 +369,12 @@ and the capture of an output come one insertion delay after the clock edge.
 The hook ``syn/pnr/clock_tree_timing.tcl`` gives ``clk_io`` a source latency
 of 250 ps at the start of clock tree synthesis, which is under the shortest
 branch of this tile's tree at either corner (327 ps at the fast corner in the
-layout below). Before that both clocks are ideal, as in
-synthesis. Without the latency, every input needs hold padding for the whole
-insertion delay of the tree, over 500 ps at the slow corner. In a layout of
-the RTL just before this release, run without the latency, that padding sat on
-the LLC response input and on the reset, and a reset path through the LLC
-write counter failed setup at the slow corner by 80 ps.
+layout below). Before that both clocks are ideal, as in synthesis. Without
+the latency, every input needs hold padding for the whole insertion delay of
+the tree, over 500 ps at the slow corner. In a layout of the RTL just before
+this release, run without the latency, that padding sat on the LLC response
+input and on the reset, and a reset path through the LLC write counter failed
+setup at the slow corner by 80 ps.
 
 The reset is timed as an input from clock tree synthesis on. Before that the
 reset net reaches every control register with no buffer tree, so placement
