@@ -1784,19 +1784,19 @@ Results
 
 ``make gls`` gave the results below on the full-size balanced netlist of
 ``make synth`` (457,212 cells) for the RTL of this release, with
-``BUILD_JOBS=2``, on 8 shared cores while layout ran beside it.
+``BUILD_JOBS=2``, on 8 shared cores.
 
 ==================== ======== ========================================= ===========
 Test                 Result   Figures                                   Time
 ==================== ======== ========================================= ===========
-``gls_reset``        pass     ``req_in_ready`` high from cycle 256      9 s, build
+``gls_reset``        pass     ``req_in_ready`` high from cycle 256      5 s, build
                               after reset, ReadSend 6 cycles after the  and run
                               GetS, 24 APB reads, 800 cycles checked
-``gls_top_directed`` pass     six cases, seed 1, no difference from     146 s build,
-                              the design                                172 s run
+``gls_top_directed`` pass     six cases, seed 1, no difference from     87 s build,
+                              the design                                110 s run
 ==================== ======== ========================================= ===========
 
-The whole target took 5 minutes 30 seconds.
+The whole target took 3 minutes 22 seconds.
 
 On an earlier netlist, the build of the pair also ran two other groups with
 seed 1. ``top_registers`` passed in 438 seconds and ``top_reset``, with resets
