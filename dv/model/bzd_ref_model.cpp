@@ -1145,7 +1145,7 @@ void RefModel::decide(uint64_t cycle, const Decision& d) {
     faults_.erase(std::remove_if(faults_.begin(), faults_.end(), gone), faults_.end());
     if (set >= 0 && set < kSets) {
       mark_lost_keys(set, issue);
-      count_ecc(issue, set, d.uncontained, d.recover);
+      count_ecc(issue, set, d.uncontained);
     }
   }
   if (!faults_.empty() || d.recover || d.uncontained) taken = take_uncorrectable(cycle, issue, set, d);
@@ -1643,7 +1643,7 @@ int fault_class(EccFault kind) {
 }  // namespace
 
 // A lookup reads the set with the write records of lookups issued three or more cycles before it applied
-void RefModel::count_ecc(uint64_t issue, int set, bool invalidates_key, bool recovers_body) {
+void RefModel::count_ecc(uint64_t issue, int set, bool invalidates_key) {
   std::array<int, kWays> worst{};
   for (const Fault& fault : faults_) {
     if (fault.set != set || fault.cycle >= issue) continue;
@@ -1677,8 +1677,9 @@ void RefModel::count_ecc(uint64_t issue, int set, bool invalidates_key, bool rec
     int way = static_cast<int>(std::find(worst.begin(), worst.end(), 3) - worst.begin());
     log_event(LOG_UE_KEY, 0, static_cast<Addr>(set), IRQ_UNCORRECTABLE, way, false);
 
-    // A recovery decided beside the invalidation is a second error, which the log counts and flags as overflow
-    if (body && invalidates_key && recovers_body) {
+    // A lost body read beside it is a second error, which the log counts and flags as overflow. This holds for a
+    // lookup that parks without a tracker for the recovery as well.
+    if (body) {
       int body_way = static_cast<int>(std::find(worst.begin(), worst.end(), 2) - worst.begin());
       log_entry(LOG_UE_BODY, set, body_way, issue, IRQ_UNCORRECTABLE);
     }

@@ -511,7 +511,7 @@ class RefModel {
 
   void maybe_start_flush(uint64_t cycle);
 
-  void count_ecc(uint64_t issue, int set, bool invalidates_key, bool recovers_body);
+  void count_ecc(uint64_t issue, int set, bool invalidates_key);
   void log_entry(int type, int set, int way, uint64_t issue, int irq_class);
   void mark_lost_keys(int set, uint64_t issue);
   void drop_lost_key(int set, const Taken& taken);

@@ -1635,6 +1635,62 @@ void body_and_key_together() {
   finish("lost body and key in one lookup", bench);
 }
 
+// A lookup that reads a lost body and a lost key while nearly every tracker is in use may park and change nothing.
+// It still logs both errors, and its retry recovers the body and invalidates the key.
+void body_and_key_without_tracker() {
+  Mode plain;
+  plain.rlog = 0;
+  Bench bench(plain);
+  int set = 43;
+  Addr x = bench.addr(set, 0x60);
+  Addr y = bench.addr(set, 0x61);
+  own(bench, 1, x, 1);
+  own(bench, 2, y, 1);
+
+  // Hold all but five trackers with misses in other sets
+  std::vector<std::pair<int, Addr>> misses;
+  for (int index = 0; index < kTrackers - 5; ++index) {
+    Addr a = bench.addr(200 + index, 0x70);
+    bench.issue(OP_GETS, 20 + index, a, 1, HIT_NONE);
+    misses.push_back({20 + index, a});
+  }
+  bench.send_all();
+
+  // Park the lookup that reads both errors
+  bench.model.clear_error_log();
+  bench.model.inject(bench.cycle, set, 8, x, false, -1, EccFault::Body);
+  bench.model.inject(bench.cycle, set, 3, y, false, -1, EccFault::Key);
+  bench.cycle += 2;
+  Addr z = bench.addr(set, 0x62);
+  Message msg = bench.request(OP_GETS, 9, z, 1);
+  Decision wait = bench.decision(msg, HIT_NONE);
+  wait.parked = true;
+  decide_at(bench, msg, wait, bench.cycle + 6);
+  check(bench.failures.empty(), "the lookup parks without a tracker for the recovery");
+  check(bench.model.counter(CNT_UNCORR) == 1, "counted once");
+  const ErrorLog& log = bench.model.error_log();
+  check(log.valid && log.type == LOG_UE_KEY && log.way == 3 && log.overflow && log.logged == 2,
+        "both errors logged, the lost key with the record");
+
+  // Free the trackers and retry
+  for (const auto& [core, a] : misses) bench.ack(OP_COMPACK, core, a);
+  Decision both = recovery(bench, msg, false, x, block_bit(x));
+  both.uncontained = true;
+  both.retried = true;
+  redecide(bench, both, bench.cycle + 6);
+  check(bench.failures.empty(), "the retry recovers the body and invalidates the key");
+  check(bench.model.counter(CNT_UNCORR) == 2 && log.logged == 4, "the retry counts and logs both errors again");
+  int tracker = 7;
+  send_recovery(bench, tracker);
+  bench.send_all();
+  for (int core = 0; core < kCores; ++core) {
+    bench.ack_raw(OP_INVACK, core, tracker, bench.gens[tracker], x, block_bit(x));
+  }
+  bench.model.decide(bench.cycle++, bench.decision(msg, HIT_NONE));
+  complete(bench, {{9, z}});
+  finish("lost body and key, no tracker for the recovery", bench);
+}
+
 // A region recovery leaves out a block of a block entry S of the region. WbData for that block from a sharer that
 // has its BackInv and has not answered is rejected and not written, and WbData for a block of the mask is written.
 void recovery_writeback_outside_mask() {
@@ -2090,6 +2146,7 @@ int main() {
   key_loss_full_set();
   key_loss_takes_the_write_back();
   body_and_key_together();
+  body_and_key_without_tracker();
   recovery_writeback_outside_mask();
   uncorrectable_negative();
   request_answers_after_snoop();
