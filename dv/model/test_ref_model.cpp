@@ -1691,6 +1691,58 @@ void body_and_key_without_tracker() {
   finish("lost body and key, no tracker for the recovery", bench);
 }
 
+// A lookup of the set one cycle behind the one that recovers the body and invalidates the key reads both ways as
+// before, since that record has not applied. It parks and takes neither, and it still logs both errors.
+void body_and_key_read_again() {
+  Mode plain;
+  plain.rlog = 0;
+  Bench bench(plain);
+  int set = 43;
+  Addr x = bench.addr(set, 0x60);
+  Addr y = bench.addr(set, 0x61);
+  own(bench, 1, x, 1);
+  own(bench, 2, y, 1);
+  bench.model.clear_error_log();
+  bench.model.inject(bench.cycle, set, 8, x, false, -1, EccFault::Body);
+  bench.model.inject(bench.cycle, set, 3, y, false, -1, EccFault::Key);
+  bench.cycle += 2;
+
+  // Decide the recovering lookup and the one behind it on consecutive cycles
+  Addr z = bench.addr(set, 0x62);
+  Addr w = bench.addr(set, 0x63);
+  Message first = bench.request(OP_GETS, 9, z, 1);
+  Message behind = bench.request(OP_GETS, 10, w, 1);
+  uint64_t at = bench.cycle + 6;
+  Decision both = recovery(bench, first, false, x, block_bit(x));
+  both.uncontained = true;
+  decide_at(bench, first, both, at);
+  Decision wait = bench.decision(behind, HIT_NONE);
+  wait.parked = true;
+  decide_at(bench, behind, wait, at + 1);
+  check(bench.failures.empty(), "the lookup behind the recovery parks and takes neither way");
+  check(bench.model.counter(CNT_UNCORR) == 2, "both lookups count the uncorrectable ways");
+  const ErrorLog& log = bench.model.error_log();
+  check(log.valid && log.type == LOG_UE_KEY && log.way == 3 && log.overflow,
+        "the first lost key keeps the record, with overflow");
+  check(log.logged == 4, "each lookup logs the lost key and the lost body, ERR_COUNT " + std::to_string(log.logged) +
+                             ", expected 4");
+
+  // Finish the recovery and decide both requests
+  int tracker = 7;
+  send_recovery(bench, tracker);
+  bench.send_all();
+  for (int core = 0; core < kCores; ++core) {
+    bench.ack_raw(OP_INVACK, core, tracker, bench.gens[tracker], x, block_bit(x));
+  }
+  bench.model.decide(bench.cycle++, bench.decision(first, HIT_NONE));
+  Decision retry = bench.decision(behind, HIT_NONE);
+  retry.retried = true;
+  bench.model.decide(bench.cycle++, retry);
+  complete(bench, {{9, z}, {10, w}});
+  check(bench.model.counter(CNT_UNCORR) == 2 && log.logged == 4, "the retries read the set clean");
+  finish("lost body and key read again one cycle later", bench);
+}
+
 // A region recovery leaves out a block of a block entry S of the region. WbData for that block from a sharer that
 // has its BackInv and has not answered is rejected and not written, and WbData for a block of the mask is written.
 void recovery_writeback_outside_mask() {
@@ -2147,6 +2199,7 @@ int main() {
   key_loss_takes_the_write_back();
   body_and_key_together();
   body_and_key_without_tracker();
+  body_and_key_read_again();
   recovery_writeback_outside_mask();
   uncorrectable_negative();
   request_answers_after_snoop();
