@@ -743,8 +743,11 @@ A lookup that reads both a lost key and a lost body logs two errors, and only
 the lost key has a record. The lookup adds 2 to ERR_COUNT and sets the overflow bit,
 as two errors logged one after the other would, and both errors set IRQ_STATUS
 bit 3 (uncorrectable). When the log was empty, the lost key's record becomes
-the first record. The address of the lost body, which the lookup recovers, is
-in no record.
+the first record. The address of the lost body is in no record. Both errors are
+logged whatever the lookup decides, so a lookup that finds no free tracker for
+the recovery and changes nothing logs two, and so does a lookup that reads the
+two ways again because the record of a lookup one or two cycles ahead of it,
+which invalidates them, has not yet applied.
 
 Writing 1 to ERR_INFO bit 0 clears the way and the region flag with the rest
 of the record.
