@@ -96,20 +96,24 @@ measured with the default list, after the exclusions, with ``make coverage``.
 Unit      Lines             Line %  Branches          Branch %
 ========  ================  ======  ================  ========
 lib       41 of 41          100.0   22 of 22          100.0
-dirarray  235 of 235        100.0   78 of 78          100.0
-lookup    529 of 529        100.0   210 of 210        100.0
-tracker   293 of 293        100.0   140 of 140        100.0
-ingress   195 of 198        98.5    95 of 97          97.9
-protocol  207 of 209        99.0    116 of 117        99.1
-evict     215 of 215        100.0   71 of 72          98.6
+dirarray  232 of 232        100.0   74 of 74          100.0
+lookup    529 of 529        100.0   209 of 210        99.5
+tracker   282 of 282        100.0   140 of 140        100.0
+ingress   194 of 198        98.0    94 of 97          96.9
+protocol  205 of 205        100.0   115 of 115        100.0
+evict     204 of 204        100.0   61 of 62          98.4
 csr       167 of 167        100.0   88 of 90          97.8
-total     1,882 of 1,887    99.7    820 of 826        99.3
+total     1,854 of 1,858    99.8    803 of 810        99.1
 ========  ================  ======  ================  ========
 
 These figures come from the coverage stage of a clean ``.ci/run``. The lines
 that no run of the list reaches are three lines of the message framer
-(``bzd_ingress_framer.sv``, lines 148 to 150) and two of the decision table
-(``bzd_proto_decide.sv``, lines 97 and 98).
+(``bzd_ingress_framer.sv``, lines 148 to 150) and the turn bit of the error-log
+merge in ``bzd_ingress.sv`` (line 167), which flips only when request in and
+response in log a rejected message in the same cycle. The seven branches that
+no run takes are in the same framer lines and line 165, the merge (line 166),
+``bzd_csr.sv`` (line 230), ``bzd_csr_errlog.sv`` (line 117),
+``bzd_evict_pacer.sv`` (line 73) and ``bzd_lookup_decide.sv`` (line 270).
 
 The packages, the interfaces, ``bzd_tracker`` and ``bzd_top`` hold only
 declarations and wiring, so they have no points.
@@ -122,21 +126,21 @@ reported 31 cover points of their own and reached all of them.
 ================================================  =====  ====================
 Cover point                                       Count  Required
 ================================================  =====  ====================
-demotion                                          1,375  yes
-fold                                              36     yes
-region eviction                                   5,477  yes
-CompAck first                                     280    yes
-stale Put                                         418    yes
-second sharer while its region is the victim      1,704  yes
-PutM crossing a BackInv                           123    yes
-PutM or PutE crossing a forward                   181    yes
-merge target locked                               27     yes
-fold 1 to 4 cycles before a lookup of the block   4      no
-fold of a block left in EM by Invs                35     yes
-demotion with the owner's Put in flight           137    yes
-Upgrade crossing an Inv                           115    yes
-two cores alternating stores in one region        881    yes
-every way of a set locked                         8,943  yes
+demotion                                          1,301  yes
+fold                                              27     yes
+region eviction                                   5,601  yes
+CompAck first                                     289    yes
+stale Put                                         392    yes
+second sharer while its region is the victim      1,633  yes
+PutM crossing a BackInv                           120    yes
+PutM or PutE crossing a forward                   157    yes
+merge target locked                               26     yes
+fold 1 to 4 cycles before a lookup of the block   3      no
+fold of a block left in EM by Invs                27     yes
+demotion with the owner's Put in flight           132    yes
+Upgrade crossing an Inv                           125    yes
+two cores alternating stores in one region        902    yes
+every way of a set locked                         8,801  yes
 full 16-block region victim                       0      no, ``top_races16``
                                                          checks it directly
 ================================================  =====  ====================
@@ -170,19 +174,21 @@ What is not covered
 =====================================  ==============================================================
 Code                                   Why it is not reached
 =====================================  ==============================================================
-``bzd_dirarray.sv`` lines 220, 253     Corrected ECC errors. The top level has no error injection,
-and ``bzd_csr_errlog.sv`` lines 56-57  so no correction, scrub or uncorrectable error is logged.
+``bzd_ingress_framer.sv`` lines        A message whose tracker field names no tracker. At the full
+148-150                                size every value of the field is a tracker, so the branch
+                                       exists only in reduced builds.
+``bzd_ingress_framer.sv`` line 165     A malformed data message whose tail marker comes before its
+(branch)                               last flit. The tests send no such message.
+``bzd_ingress.sv`` lines 166-167       Request in and response in logging a rejected message in the
+                                       same cycle, which flips the turn of the log merge.
+``bzd_csr.sv`` line 230 and            A PACE of 0 or 1. The tests use the reset value and larger
+``bzd_evict_pacer.sv`` line 73         intervals.
+(branches)
 ``bzd_csr_errlog.sv`` line 117         Saturation of ERR_COUNT, which takes 2^32 logged events.
-``bzd_proto_decide.sv`` lines 92-98    GetM on a block entry in S whose only sharer is the
-                                       requester. The cache models send Upgrade from S, so this
-                                       needs a phantom sharer that later stores.
-``bzd_csr.sv`` line 226 and            A PACE of 0 or 1. The tests use the reset value and larger
-``bzd_evict_pacer.sv`` line 56         intervals.
-``bzd_ingress_bufs.sv`` line 85        A FwdData or WbData that the trackers reject, whose block
-                                       buffer is then freed at once. The hostile messages of the
-                                       tests are acknowledgements without data.
-``bzd_ingress_framer.sv`` line 153     A malformed message whose tail marker comes before its last
-                                       flit. The tests send no such message.
+(branch)
+``bzd_lookup_decide.sv`` line 270      A recovery short of spare trackers. The long regression of
+(branch)                               ``top_ecc_random`` reaches it (seed 107 at cycle 4053), the
+                                       coverage list does not.
 =====================================  ==============================================================
 
 The lookup testbench (``lookup_unit``) is not in the list. Added to it, it

@@ -125,27 +125,26 @@ Stage times
 ^^^^^^^^^^^
 
 A clean ``.ci/run`` (a fresh clone, an empty home folder and an empty
-compiler cache, on 8 cores) took 1,755 seconds, of which ``make ci`` took
-1,754. Its stage table was:
+compiler cache, on 8 cores) took 1,256 seconds, of which ``make ci`` took
+1,255. Its stage table was:
 
 ============  ======  =====  =====  =======
 Stage         Result  Start  End    Seconds
 ============  ======  =====  =====  =======
-lint          PASS    0      47     47
-elab          PASS    0      3      3
-test          PASS    0      856    856
-coverage      PASS    0      451    451
-formal-ci     PASS    0      1,104  1,104
-mutants-ci    PASS    856    1,754  898
+lint          PASS    0      53     53
+elab          PASS    0      4      4
+test          PASS    0      984    984
+coverage      PASS    0      604    604
+formal-ci     PASS    0      1,255  1,255
+mutants-ci    PASS    984    1,148  164
 ============  ======  =====  =====  =======
 
 ``make test`` gave 132 passed and 0 failed, ``formal-ci`` passed every proof
 and caught every planted fault with three runs at a time, and ``mutants-ci``
-killed 27 rows, skipped the two waived ones and reported ``m37`` as its
-listed known issue. The longest mutant row was ``m37`` (873 seconds), whose
-tracker testbench Verilator build runs on one job. The same CI with the
-stages one after another had taken 2,568 seconds before the compiler cache,
-the lookup testbench rework and the side-by-side stages.
+killed all 30 rows, each on the first simulator seed of its test. The proofs
+now set the length of the run. The same CI with the stages one after another
+had taken 2,568 seconds before the compiler cache, the lookup testbench
+rework and the side-by-side stages.
 
 Verilator build of the lookup testbench
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

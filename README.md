@@ -120,7 +120,7 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | storm, worst request completion | 4,000 cycles with acks within 200 | 585 cycles (one set), 539 cycles (one bank, retry queue full), PACE 8 | `make test-top_storm` |
 | compression, region size 8, 32,768 private blocks | no directory-induced invalidation | 0 | `make test-top_compress` |
 | compression, block-only mode, same trace | some | 16,384 | `make test-top_compress` |
-| line and branch coverage of the RTL | 90% each | 99.7% of lines, 99.3% of branches (doc/coverage.rst) | `make coverage` |
+| line and branch coverage of the RTL | 90% each | 99.8% of lines, 99.1% of branches (doc/coverage.rst) | `make coverage` |
 | longest acknowledgement delay in any test | 511 cycles (specification) | 448 cycles | `make test` |
 | clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, setup slack +22 ps by the layout estimate, hold +16.2 ps at the fast corner | `make synth` |
 | size | | 457,212 cells, 241,573 um2, 74,440 flip-flops, 64 + 2 macros | `make synth` |
@@ -134,7 +134,7 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | layout at the layout size, run time | | 47 min 14 s for one call (synthesis 188 s, layout 2,352 s, equivalence 287 s) on 8 shared cores | `make pnr` |
 | routed netlist equal to the RTL of its size | proved | proved (exit 0) in 287 s | `make pnr` |
 | no two trackers hold one block, each acknowledgement count reaches zero once | proved | proved by k-induction at the proof size; bounded at full size (13 and 12 cycles) | `make formal-ci` |
-| clean `.ci/run` on 8 cores | 30 minutes | 29 min 15 s (lint, elab, test, coverage, proofs and mutants) | `.ci/run` |
+| clean `.ci/run` on 8 cores | 30 minutes | 20 min 56 s (lint, elab, test, coverage, proofs and mutants) | `.ci/run` |
 | long random regression, 50 seeds each | passes | 487 of 500 runs passed; the 13 failures, all `top_ecc_random`, were a fault of the reference model, which is fixed, and `top_ecc_random` then passed on all 50 seeds (doc/verification.rst) | `make regress` |
 | synthesized netlist, one top-level test | passes | top_directed passes under the simulator, equal to the RTL at every port | `make gls` |
 | synthesized netlist from X, control outputs after reset | known | 0 or 1 in every cycle of 800 after reset, four-state simulator run | `make gls` |
