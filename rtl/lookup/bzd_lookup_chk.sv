@@ -77,7 +77,6 @@ module bzd_lookup_chk
   int busy_new;
   logic victim_fmt;
   logic [TAG_W-1:0] victim_tag;
-  logic [BADDR_W-1:0] victim_block;
   logic [BADDR_W-1:0] victim_expect;
 
   assign chosen = issue_flush ? '0 : (rq_valid && rq_ready) ? rq_req : req;
@@ -113,9 +112,7 @@ module bzd_lookup_chk
     end
   end
 
-  assign victim_block = bzd_unmap(victim_tag, trace.set, home_id, rlog, hash);
-  assign victim_expect = (victim_fmt == FMT_REGION) ?
-      {victim_block[BADDR_W-1:4], victim_block[3:0] & ~4'((5'd1 << rlog) - 5'd1)} : victim_block;
+  assign victim_expect = bzd_lookup_pkg::lkp_entry_addr(victim_fmt, victim_tag, trace.set, home_id, rlog, hash);
 
   assign busy = $countones(flight);
   assign busy_new = $countones(flight_new);
