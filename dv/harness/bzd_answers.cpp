@@ -178,7 +178,7 @@ bool early_answers(uint64_t seed) {
 // still requires them to be judged by the cycle of their last flit.
 class HeldAnswers {
  public:
-  explicit HeldAnswers(Env& env) : env_(env) {
+  explicit HeldAnswers(Env& env) : env_(env), stall_bound_(env.knobs.llc_stall_bound) {
     env.watch_snoops([this](const Message& msg) { snoop(msg); });
     env.watch_responses([this](const Message& msg, bool accepted) { response(msg, accepted); });
   }
@@ -207,12 +207,13 @@ class HeldAnswers {
   // Stop the LLC port, so that a Write waits there and everything behind its data waits at response in
   void stall_llc() {
     env_.knobs.llc_ready_rate = 0.0;
+    stall_bound_ = env_.knobs.llc_stall_bound;
     env_.knobs.llc_stall_bound = -1;
     std::printf("  cycle %llu: LLC port stopped\n", (unsigned long long)env_.cycle());
   }
   void release_llc() {
     env_.knobs.llc_ready_rate = 1.0;
-    env_.knobs.llc_stall_bound = 4;
+    env_.knobs.llc_stall_bound = stall_bound_;
     released_ = env_.cycle();
     std::printf("  cycle %llu: LLC port released\n", (unsigned long long)env_.cycle());
   }
@@ -291,6 +292,7 @@ class HeldAnswers {
   Env& env_;
   std::vector<Held> held_;
   uint64_t released_ = 0;
+  int stall_bound_;
   uint64_t arrivals_ = 0;
 };
 
