@@ -1,10 +1,12 @@
 # Port and reset timing at clock tree synthesis
 
+source [file join [file dirname [info script]] port_clock.tcl]
+
 # Take back the reset exception of the SDC now that the reset net is buffered
 unset_path_exceptions -from [get_ports rst_n]
 
-# Delay the port clock by the insertion delay of a neighbouring tile's tree, taken as 250 ps,
-# under the shortest branch of this tile's own tree at either corner. Without it every input
-# needs hold padding for the whole insertion delay, and the padding that a shared net takes
-# lands on setup paths through it.
-set_clock_latency -source 250 [get_clocks clk_io]
+# Time the ports from the registers nearest to and farthest from the clock input,
+# which the tree about to be built will reach early and late. After the tree the
+# hook at its end takes its real ends.
+lassign [bzd_tree_ends_by_distance] near far
+bzd_time_ports $near $far $near $far

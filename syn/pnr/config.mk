@@ -10,6 +10,9 @@ export PLATFORM = asap7
 export SYNTH_NETLIST_FILES ?= $(BZD_ROOT)/build/pnr/synth/bzd_top.v
 export SDC_FILE = $(BZD_ROOT)/syn/pnr/bzd_pnr.sdc
 
+# Port delays and the procedures that time the ports, which the SDC and the hooks share
+export BZD_PNR_DIR = $(BZD_ROOT)/syn/pnr
+
 # Way arrays on the platform's SRAM macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
   $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
@@ -33,8 +36,9 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 8 8
 
-# Time the reset and give the port clock its latency at clock tree synthesis
+# Time the reset at clock tree synthesis, and the ports from the ends of the tree
 export PRE_CTS_TCL = $(BZD_ROOT)/syn/pnr/clock_tree_timing.tcl
+export POST_CTS_TCL = $(BZD_ROOT)/syn/pnr/clock_tree_ports.tcl
 
 # Write the figures that syn/pnr/report.py reads
 export POST_FINAL_REPORT_TCL = $(BZD_ROOT)/syn/pnr/layout_report.tcl

@@ -38,13 +38,22 @@ puts $report_file [format "core_area_um2 %.1f" $core_area]
 puts $report_file [format "utilization_pct %.1f" [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]
 puts $report_file [format "die_um %.2f %.2f" [expr {double([$die dx]) / $dbu}] [expr {double([$die dy]) / $dbu}]]
 
-# Time setup and hold at each corner on the extracted parasitics
+# Time setup and hold at each corner on the extracted parasitics, with the ports
+# against the first and last register clock arrival of that corner's own tree.
+# The worst path of each check goes to a report of its own.
+source [file join [file dirname [info script]] port_clock.tcl]
+set paths_file $::env(REPORTS_DIR)/6_layout_paths.rpt
+file delete $paths_file
 puts $report_file "section timing"
 foreach corner $::env(CORNERS) {
-  foreach {check side} {setup -max hold -min} {
+  lassign [bzd_tree_ends $corner] early late early_time late_time
+  bzd_time_ports $early $late $early $late
+  puts $report_file [format "port_clock %s early_ps %.2f late_ps %.2f" $corner $early_time $late_time]
+  foreach {check side delay} {setup -max max hold -min min} {
     set worst [worst_slack $side -corner $corner]
     set total [total_negative_slack $side -corner $corner]
     puts $report_file [format "%s %s worst_slack_ps %.2f tns_ps %.2f" $check $corner $worst $total]
+    report_checks -scenes $corner -path_delay $delay -format full_clock_expanded >> $paths_file
   }
 }
 

@@ -39,6 +39,11 @@ def read_figures(path):
             if not match:
                 raise ReportError(f"{path}:{number}: cannot read '{line}'")
             sections[current][(match[1], match[2])] = (float(match[3]), float(match[4]))
+        elif words[0] == "port_clock":
+            match = re.fullmatch(r"port_clock (\w+) early_ps (\S+) late_ps (\S+)", line.strip())
+            if not match:
+                raise ReportError(f"{path}:{number}: cannot read '{line}'")
+            sections[current][("port_clock", match[1])] = (float(match[2]), float(match[3]))
         elif words[0] == "unrouted_net":
             sections[current].setdefault("unrouted_names", []).append(words[1])
         else:
@@ -50,7 +55,7 @@ def read_figures(path):
         if key not in sections["cells"]:
             raise ReportError(f"{path}: {key} is missing from section cells")
     for corner in CORNERS:
-        for check in ("setup", "hold"):
+        for check in ("port_clock", "setup", "hold"):
             if (check, corner) not in sections["timing"]:
                 raise ReportError(f"{path}: {check} at {corner} is missing from section timing")
     for key in ("signal_nets", "unrouted_nets"):
@@ -110,6 +115,8 @@ def main():
     ]
     failures = []
     for corner in CORNERS:
+        early, late = timing[("port_clock", corner)]
+        rows.append((f"Port clock, {corner} (ps)", f"{early:.2f} to {late:.2f}", ""))
         for check in ("setup", "hold"):
             worst, total = timing[(check, corner)]
             passed = worst >= 0
