@@ -350,42 +350,63 @@ Netlist                      Synthesis of the layout size (``tools/``)
 Corners                      ``CORNERS = WC BC``, setup and hold at both
 Clock                        ``clk``, 2780 ps (360 MHz), propagated after the
                              clock tree
-Port clock                   ``clk_io``, virtual, 2780 ps, source latency
-                             250 ps from clock tree synthesis on
-Input delays                 695 ps (max) and 50 ps (min) from ``clk_io`` on
-                             every input but ``clk``, the reset included
-Output delays                695 ps (max) and -20 ps (min) from ``clk_io`` on
-                             every output
+Port clock                   until the clock tree, ``clk_io``, virtual, ideal,
+                             2780 ps. From the tree on, ``clk`` at the first
+                             and last register clock pin of each corner
+Input delays                 695 ps (max) and 50 ps (min) on every input but
+                             ``clk``, the reset included
+Output delays                695 ps (max) and -20 ps (min) on every output
 Floorplan                    ``CORE_UTILIZATION`` 45, aspect ratio 1
 Placement density            0.60
 Macro halo                   8 um (``MACRO_PLACE_HALO``)
 Timing exceptions            one, on the reset before clock tree synthesis
 ============================ ===================================================
 
-The ports are timed against ``clk_io``, a virtual clock of the same period
-that stands for the clock at the registers of the neighbouring tiles. Those
+Every port is timed against a register of a neighbouring tile. Those
 registers sit behind a tree like this tile's own, so the launch of an input
-and the capture of an output come one insertion delay after the clock edge.
-The hook ``syn/pnr/clock_tree_timing.tcl`` gives ``clk_io`` a source latency
-of 250 ps at the start of clock tree synthesis, which is under the shortest
-branch of this tile's tree at either corner (327 ps at the fast corner in the
-layout below). Before that both clocks are ideal, as in synthesis. Without
-the latency, every input needs hold padding for the whole insertion delay of
-the tree, over 500 ps at the slow corner. In a layout of the RTL just before
-this release, run without the latency, that padding sat on the LLC response
-input and on the reset, and a reset path through the LLC write counter failed
-setup at the slow corner by 80 ps.
+and the capture of an output come one insertion delay after the clock edge,
+and that delay differs by corner and by branch. The ports are therefore timed
+from the arrival of ``clk`` at the register clock pins of this tile, as input
+and output delays with a reference pin:
 
+========================= ===============================================
+Check                     Clock arrival that it counts from
+========================= ===============================================
+Input setup               latest register clock pin
+Input hold                earliest register clock pin
+Output setup              earliest register clock pin
+Output hold               latest register clock pin
+========================= ===============================================
+
+Until the clock tree is built both clocks are ideal, as in synthesis, and
+the ports are timed against ``clk_io``, a virtual clock of the same period.
+The hook ``syn/pnr/clock_tree_timing.tcl`` runs at the start of clock tree
+synthesis and moves the port delays onto the register clock pins nearest to
+and farthest from the clock input, which stand in for the two ends of the tree
+that is about to be built. The hook ``syn/pnr/clock_tree_ports.tcl`` runs at
+the end of that step and takes the real ends of the built tree, the setup
+pins from the slow corner and the hold pins from the fast corner, for the
+repairs of the later steps. A delay counts from the pin's arrival at the
+corner being timed, but one pin serves both corners, so the final report
+times each corner again against the two ends of its own routed tree. That
+report is the sign-off figure, and the two arrivals of each corner are printed
+with it. The procedures and the port delays are in ``syn/pnr/port_clock.tcl``,
+which the constraints and the hooks share.
+
+The model takes the clock to reach the roots of both tiles' trees at the same
+time. Skew between the roots of two tiles is not modelled.
 The reset is timed as an input from clock tree synthesis on. Before that the
 reset net reaches every control register with no buffer tree, so placement
 would take its delay for a real path. ``bzd_pnr.sdc`` therefore sets a false
-path from ``rst_n``, and the same hook takes it back at the start of clock
-tree synthesis, after the resizer has buffered the net. Every later step, the
+path from ``rst_n``, and the hook at the start of clock tree synthesis takes
+it back, after the resizer has buffered the net. Every later step, the
 final timing included, times the reset with the input delays above.
 
 The hook ``syn/pnr/layout_report.tcl`` runs after the flow's final report. It
 counts cells and macros, times setup and hold at each corner on the extracted
-parasitics, and lists every signal net that has two or more pins and no wire.
+parasitics with the ports as above, writes the worst path of each check to
+``6_layout_paths.rpt``, and lists every signal net that has two or more pins
+and no wire.
 
 Running it
 ~~~~~~~~~~
