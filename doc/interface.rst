@@ -435,12 +435,13 @@ until a tracker of that set retires.
   PACE register). The whole region is locked until the acknowledgement of the
   last block, and every WbData is written to the LLC.
 
-A request tracker locks its block and the ways of the entries that its
-decision involved (the hit entry and the new or extended entry). An eviction or
-recovery tracker locks its block or its whole region. A lookup samples the
-locks two cycles after it issues, so a decision made up to three cycles after a
-tracker retired can still see that tracker's lock and take the conservative
-choice (wait, or evict instead of folding).
+A request tracker locks its block and the ways of the entries that track the
+block after its decision (the new or extended entry, and the hit entry unless
+the decision clears its bit or invalidates it). An eviction or recovery
+tracker locks its block or its whole region. A lookup samples the locks two
+cycles after it issues, so a decision made up to three cycles after a tracker
+retired can still see that tracker's lock and take the conservative choice
+(wait, or evict instead of folding).
 
 An evicted entry leaves the directory at the decision, so the block or region
 reads as I from then on, behind the lock. Every Inv and BackInv sent for an
