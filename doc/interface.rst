@@ -522,17 +522,23 @@ the mask of the snoop that its core received: zero for an Inv, the block's bit
 for the BackInv of a block victim in EM, the one block of a region victim's
 BackInv, and the recovery mask for a recovery. FwdAck and FwdData are accepted only
 for a forward. Anything else is rejected. An Upgrade from the
-recorded owner is an Upgrade from a non-sharer (type 8).
+recorded owner is an Upgrade from a non-sharer (type 8), counted and logged
+once.
 
-A message with a source id above 127 is dropped on either input. A malformed
-message is one whose first flit lacks ``head``, whose flit count does not match
-its opcode, or that starts a new ``head`` before the previous message's
-``tail``. A flit without ``head`` where a header is expected is read as the
-header of a malformed message, so its ``src`` receives the Error on request in.
-After a malformed message every flit up to the next ``head`` is dropped, tails
-included. The checks of a PutM that depend on its length come first, so a PutM
-for another home receives its Error after its tail. On response in, malformed
-messages are dropped and logged (type 4).
+A message with a source id above 127 is dropped on either input. On request
+in, a message of another class or with a reserved opcode is answered at its
+header. A malformed message is one whose first flit lacks ``head``, whose flit
+count does not match its opcode, or that starts a new ``head`` before the
+previous message's ``tail``. A header of a one-flit opcode without ``tail``,
+or of a data opcode with ``tail``, is reported malformed at the header. A flit
+without ``head`` where a header is expected is read as the header of a
+malformed message, so its ``src`` receives the Error on request in, except
+after reset (see Reset), when flits up to the first ``head`` are dropped
+without a record. When a message is rejected at a flit without ``tail``, every
+flit after it up to the next ``head`` is dropped, tails included, so a
+following ``head`` is not refused. The checks of a PutM that depend on its
+length come first, so a PutM for another home receives its Error after its
+tail. On response in, malformed messages are dropped and logged (type 4).
 
 ``req_in_ready`` is low for a PutM header while all eight request buffers are in
 use, and ``rsp_in_ready`` is low for a FwdData or WbData header while all eight
