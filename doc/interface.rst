@@ -845,8 +845,15 @@ Request to first outbound flit   at most 8 cycles from the cycle request in acce
                                  one-flit request that meets no hold to the cycle its
                                  first message is valid on a free port
 Throughput                       min(1, 64 / occupancy) requests per cycle for
-                                 conflict-free traffic, so one per cycle up to an
-                                 average occupancy of 64 cycles
+                                 conflict-free traffic (requests that meet on no block
+                                 or region while in flight and cause no eviction), so
+                                 one per cycle up to an average occupancy of 64 cycles
+One-bank throughput              half a lookup per cycle for a stream whose sets all
+                                 fall in one array bank, because each lookup reads and
+                                 writes its bank and a way bank is a single-port macro.
+                                 A run of at most N consecutive lookups in one bank
+                                 keeps the full rate.
+Array bank of a set              the XOR of the five 2-bit pairs of the set index
 Storm                            every accepted request completes within 4,000 cycles
                                  when acknowledgements return within 200
 ================================ ======================================================
