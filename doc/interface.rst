@@ -659,7 +659,9 @@ Registers
 ---------
 
 APB4, 32-bit registers at word offsets. Reads of unmapped offsets return 0 with
-PSLVERR. ``pready`` is high in every access phase (no wait states).
+PSLVERR. A write to an unmapped offset also completes with PSLVERR, changes
+nothing and is neither counted nor logged. ``pready`` is high in every access
+phase (no wait states).
 
 ====== ============= ====== ===========================================================
 Offset Name          Access Fields
@@ -675,7 +677,10 @@ Offset Name          Access Fields
                             last accepted write, which applies at the commit.
 0x010  CONTROL       WO     [0] commit the pending mode while flushed (reads 0)
 0x014  PACE          RW     [7:0] BackInv interval N of a region victim, cycles
-                            (reset 8, 0 acts as 1)
+                            (reset 8, 0 acts as 1). A victim's interval is reloaded
+                            from PACE when each of its BackInvs leaves snoop out, so
+                            a write applies from the next interval of every victim
+                            already sending.
 0x018  IRQ_EN        RW     [0] rejected, [1] stale, [2] corrected, [3] uncorrectable,
                             [4] refused (reset 0x1D)
 0x01C  IRQ_STATUS    W1C    same bits, set when an event of the class is logged
