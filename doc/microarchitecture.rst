@@ -245,6 +245,9 @@ home and set are XOR folds of the upper field in chunks of HOME_W and SET_W
 bits, which at full size are the folds of the interface specification, and
 the bank of a set is the same fold of the set index in 2-bit chunks.
 
+At a reduced size the reset walk lasts NUM_SETS / 4 cycles, and the throughput
+figure of the interface specification is min(1, NUM_TRACKERS / occupancy).
+
 The named sizes are listed in ``rtl/sizes.mk``. ``SIZE`` selects one for
 synthesis and the proofs (for example ``make synth SIZE=layout``). ``make lint``
 and ``make elab`` check every named size, or only the one that you give.
