@@ -435,12 +435,13 @@ until a tracker of that set retires.
   PACE register). The whole region is locked until the acknowledgement of the
   last block, and every WbData is written to the LLC.
 
-A request tracker locks its block and the ways of the entries that its
-decision involved (the hit entry and the new or extended entry). An eviction or
-recovery tracker locks its block or its whole region. A lookup samples the
-locks two cycles after it issues, so a decision made up to three cycles after a
-tracker retired can still see that tracker's lock and take the conservative
-choice (wait, or evict instead of folding).
+A request tracker locks its block and the ways of the entries that track the
+block after its decision (the new or extended entry, and the hit entry unless
+the decision clears its bit or invalidates it). An eviction or recovery
+tracker locks its block or its whole region. A lookup samples the locks two
+cycles after it issues, so a decision made up to three cycles after a tracker
+retired can still see that tracker's lock and take the conservative choice
+(wait, or evict instead of folding).
 
 An evicted entry leaves the directory at the decision, so the block or region
 reads as I from then on, behind the lock. Every Inv and BackInv sent for an
@@ -521,17 +522,23 @@ the mask of the snoop that its core received: zero for an Inv, the block's bit
 for the BackInv of a block victim in EM, the one block of a region victim's
 BackInv, and the recovery mask for a recovery. FwdAck and FwdData are accepted only
 for a forward. Anything else is rejected. An Upgrade from the
-recorded owner is an Upgrade from a non-sharer (type 8).
+recorded owner is an Upgrade from a non-sharer (type 8), counted and logged
+once.
 
-A message with a source id above 127 is dropped on either input. A malformed
-message is one whose first flit lacks ``head``, whose flit count does not match
-its opcode, or that starts a new ``head`` before the previous message's
-``tail``. A flit without ``head`` where a header is expected is read as the
-header of a malformed message, so its ``src`` receives the Error on request in.
-After a malformed message every flit up to the next ``head`` is dropped, tails
-included. The checks of a PutM that depend on its length come first, so a PutM
-for another home receives its Error after its tail. On response in, malformed
-messages are dropped and logged (type 4).
+A message with a source id above 127 is dropped on either input. On request
+in, a message of another class or with a reserved opcode is answered at its
+header. A malformed message is one whose first flit lacks ``head``, whose flit
+count does not match its opcode, or that starts a new ``head`` before the
+previous message's ``tail``. A header of a one-flit opcode without ``tail``,
+or of a data opcode with ``tail``, is reported malformed at the header. A flit
+without ``head`` where a header is expected is read as the header of a
+malformed message, so its ``src`` receives the Error on request in, except
+after reset (see Reset), when flits up to the first ``head`` are dropped
+without a record. When a message is rejected at a flit without ``tail``, every
+flit after it up to the next ``head`` is dropped, tails included, so a
+following ``head`` is not refused. The checks of a PutM that depend on its
+length come first, so a PutM for another home receives its Error after its
+tail. On response in, malformed messages are dropped and logged (type 4).
 
 ``req_in_ready`` is low for a PutM header while all eight request buffers are in
 use, and ``rsp_in_ready`` is low for a FwdData or WbData header while all eight
@@ -652,7 +659,9 @@ Registers
 ---------
 
 APB4, 32-bit registers at word offsets. Reads of unmapped offsets return 0 with
-PSLVERR. ``pready`` is high in every access phase (no wait states).
+PSLVERR. A write to an unmapped offset also completes with PSLVERR, changes
+nothing and is neither counted nor logged. ``pready`` is high in every access
+phase (no wait states).
 
 ====== ============= ====== ===========================================================
 Offset Name          Access Fields
@@ -668,7 +677,10 @@ Offset Name          Access Fields
                             last accepted write, which applies at the commit.
 0x010  CONTROL       WO     [0] commit the pending mode while flushed (reads 0)
 0x014  PACE          RW     [7:0] BackInv interval N of a region victim, cycles
-                            (reset 8, 0 acts as 1)
+                            (reset 8, 0 acts as 1). A victim's interval is reloaded
+                            from PACE when each of its BackInvs leaves snoop out, so
+                            a write applies from the next interval of every victim
+                            already sending.
 0x018  IRQ_EN        RW     [0] rejected, [1] stale, [2] corrected, [3] uncorrectable,
                             [4] refused (reset 0x1D)
 0x01C  IRQ_STATUS    W1C    same bits, set when an event of the class is logged
@@ -838,8 +850,15 @@ Request to first outbound flit   at most 8 cycles from the cycle request in acce
                                  one-flit request that meets no hold to the cycle its
                                  first message is valid on a free port
 Throughput                       min(1, 64 / occupancy) requests per cycle for
-                                 conflict-free traffic, so one per cycle up to an
-                                 average occupancy of 64 cycles
+                                 conflict-free traffic (requests that meet on no block
+                                 or region while in flight and cause no eviction), so
+                                 one per cycle up to an average occupancy of 64 cycles
+One-bank throughput              half a lookup per cycle for a stream whose sets all
+                                 fall in one array bank, because each lookup reads and
+                                 writes its bank and a way bank is a single-port macro.
+                                 A run of at most N consecutive lookups in one bank
+                                 keeps the full rate.
+Array bank of a set              the XOR of the five 2-bit pairs of the set index
 Storm                            every accepted request completes within 4,000 cycles
                                  when acknowledgements return within 200
 ================================ ======================================================
