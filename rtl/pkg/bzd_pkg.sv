@@ -74,8 +74,8 @@ package bzd_pkg;
   localparam int unsigned SNP_SLOTS_PER_LOOKUP = 2;
 
   // Array write buffer, in write records shared by the four banks
-  localparam int unsigned WB_DEPTH = 10;
-  localparam int unsigned WB_CNT_W = 4;
+  localparam int unsigned WB_DEPTH = 16;
+  localparam int unsigned WB_CNT_W = $clog2(WB_DEPTH + 1);
 
   // Pipeline
   localparam int unsigned PIPE_STAGES = 5;
