@@ -321,8 +321,11 @@ task automatic case_rates();
   measure_rate(stream, "stream over one bank", 0.45);
   $display("cycle %0d: fewest free write slots in a bank during the stream: %0d", cycle,
            board.min_wb_free);
-  check(board.min_wb_free <= PIPE_STAGES,
-        "the one-bank stream never brought a write buffer near full");
+  // At half rate an issue has two lookups in flight and needs three free slots, and its read
+  // stops the drain in the cycle of the older capture, so the filled buffer bottoms out at two.
+  check(board.min_wb_free == 2, $sformatf(
+        "fewest free write slots during the one-bank stream %0d, expected 2",
+        board.min_wb_free));
 endtask
 
 // Issue hold with the retry queue nearly full and then full
