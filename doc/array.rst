@@ -127,7 +127,7 @@ through its own write record.
 Write buffer
 ------------
 
-The write buffer holds ``WB_DEPTH`` (10) write records for all four banks. A
+The write buffer holds ``WB_DEPTH`` (16) write records for all four banks. A
 record names a bank and a row and has ``WB_LANES`` (4) lanes, each holding one
 way number and the full entry for that way. A write record on ``arr.wr_*`` is
 captured at the end of its S5 cycle into the lowest free slot, with its ways
@@ -159,22 +159,42 @@ zero, and the issue hold of the lookup pipeline guarantees this, because it
 reserves one slot for every lookup in flight and one for the lookup it issues.
 
 The depth follows from that hold. At one lookup per cycle the hold needs five
-free slots, and every record stays for at least one cycle after its capture,
-longer when S1 reads its bank or an older record of its bank drains first. Ten
-slots leave room for five such records, so traffic spread over the banks is
-rarely held. A stream whose sets all fall in one bank can drain only in the
-cycles between its reads, so it runs at half a lookup per cycle whatever the
-depth, and it needs three free slots at each issue. In the lookup testbench
-such a stream runs at 0.56 lookups per cycle and brings the buffer down to two
-free slots.
+free slots, so request in is held only while more than 11 records are
+buffered. A record stays for at least one cycle after its capture, and longer
+when S1 reads its bank or an older record of its bank drains first. Traffic
+spread over the banks leaves few records waiting, so it is rarely held.
+
+Consecutive lookups in one bank are what fill the buffer, because the bank
+cannot drain while they read it. Each record is captured four cycles after its
+read, so in the cycle after a run of ``n`` such lookups (``n`` of 5 or more),
+``n - 4`` records of the bank are waiting. The count stays there for five
+cycles, while the last four records of the run are captured and the bank
+drains one per cycle. With no record of that bank buffered when the run starts
+and the lookups around it in other banks, a run of up to 15 lookups is never
+held. A run of 16 holds request in for one cycle, 16 cycles after the first
+lookup of the run, and every further lookup of the run adds one held cycle.
+Lookups of the bank between lookups of other banks also stop its drain, so a
+mixed stream can be held after a shorter run.
+
+A stream whose sets all fall in one bank drains only in the cycles between its
+reads, so once it has filled the buffer it runs at half a lookup per cycle
+whatever the depth. Each issue then has two lookups in flight and needs three
+free slots, and the one in S5 is captured in the issue cycle while the read
+stops the drain, so the stream brings the buffer down to two free slots. In
+the lookup testbench a stream of 48 such lookups runs at 0.60 lookups per
+cycle.
 
 Note that at least two slots are always free, so the buffer never holds more
-than eight records. A capture can take the second-last free slot only in a
-cycle in which S1 reads the bank of every buffered record, so that nothing
-drains. The hold allows that read only while S2 to S4 are empty, and the three
-cycles before it, which had no read, drained more records than the lookups in
-flight could capture. The two slots are still part of the count that the hold
-compares, so they set how early a lookup may issue.
+than 14 records. Free slots fall only by captures, one per cycle, so going from
+two to one needs a capture in a cycle in which nothing drains. S1 must then
+read the bank of every buffered record, and with two free slots the hold
+allows that read only while the capturing lookup is the only one in S2 to S5.
+The three cycles before it therefore issued nothing, and the bank drained a
+record in each of them, because at least 11 of the 14 records were already
+buffered. At the start of those cycles the free slots covered every lookup in
+S2 to S5, the capturing one included, so with the three drains at least four
+slots would be free at the read. The two slots are still part of the count
+that the hold compares, so they set how early a lookup may issue.
 
 Patch
 -----
@@ -258,7 +278,7 @@ The pseudo-LRU bits of set ``s`` are bits ``15 * s[1:0]`` to
 They carry no ECC.
 
 Flip bits only while the write buffer is empty (``arr.wb_free`` equal to
-``WB_DEPTH``, 10), since a buffered record for the way would overwrite the flip
+``WB_DEPTH``, 16), since a buffered record for the way would overwrite the flip
 and its patch would hide it.
 
 Assertions

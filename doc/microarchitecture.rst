@@ -128,7 +128,7 @@ Hazards
 
 The five rules of the architecture are implemented as follows.
 
-1. Write-buffer patch. The array keeps one write buffer of 10 records for all
+1. Write-buffer patch. The array keeps one write buffer of 16 records for all
    four banks. A record holds the written ways of one decision in up to four
    lanes, and a capture drops any older lane of the same set and way, so each
    way is buffered once. In the lookup's S2 cycle the array selects the lanes of
