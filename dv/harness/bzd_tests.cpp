@@ -984,13 +984,27 @@ constexpr uint64_t kAcceptToRetire = 2;
 // Requests in a window are a whole number of tracker pools, since a fixed occupancy issues them in bursts
 constexpr size_t kPoolRequests = 64;
 
-enum class SetChoice { All, OneBank, StrideOfFour };
+enum class SetChoice { All, OneBank, StrideOfFour, Random };
 
 struct SweepPoint {
   const char* name;
   int compack_delay;
   SetChoice sets;
+
+  // Requests of the stream, GetS and GetM in turn or GetS alone
+  int requests = 4000;
+  bool loads_only = false;
+
+  // Ceiling of the target below the requirement's one request per cycle
+  double ceiling = 1.0;
 };
+
+// Regions of one set that a stream may hold, one way short of the set so that nothing is evicted
+constexpr int kStreamRegionsPerSet = kWays - 1;
+
+// Requests of a random-set stream. A cycle lost now and then, as after a long run of requests to one bank, must
+// show in the window of nearly every seed.
+constexpr int kRandomSetRequests = 12800;
 
 bool throughput_point(uint64_t seed, const SweepPoint& point) {
   Knobs knobs = directed_knobs();
@@ -1001,39 +1015,68 @@ bool throughput_point(uint64_t seed, const SweepPoint& point) {
   Env env(knobs, seed, "throughput");
   if (!start(env)) return false;
 
-  // Sets of the stream, all of them or those of bank 0, with at most 15 regions each so that nothing is evicted
+  // Sets in a fixed order, all of them, those of bank 0 or every fourth
   std::vector<int> sets;
   for (int set = 0; set < kSets; ++set) {
-    bool wanted = point.sets == SetChoice::All || (point.sets == SetChoice::OneBank && bank_of(set) == 0) ||
+    bool wanted = point.sets == SetChoice::All || point.sets == SetChoice::Random ||
+                  (point.sets == SetChoice::OneBank && bank_of(set) == 0) ||
                   (point.sets == SetChoice::StrideOfFour && set % 4 == 0);
     if (wanted) sets.push_back(set);
   }
-  int requests = static_cast<int>(std::min<size_t>(4000, sets.size() * (kWays - 1)));
+  int requests = std::min(point.requests, static_cast<int>(sets.size()) * kStreamRegionsPerSet);
+
+  // Draw random sets from a generator of their own, so that the stream depends on the seed alone
+  std::mt19937_64 draws(seed * 0x9E3779B97F4A7C15ull + static_cast<uint64_t>(point.compack_delay));
+  std::vector<int> regions(kSets, 0);
+  auto next_set = [&](int issued) {
+    if (point.sets != SetChoice::Random) return sets[static_cast<size_t>(issued) % sets.size()];
+    int set;
+    do {
+      set = std::uniform_int_distribution<int>(0, kSets - 1)(draws);
+    } while (regions[static_cast<size_t>(set)] >= kStreamRegionsPerSet);
+    return set;
+  };
 
   // Decision and retirement of every request, by block, since no block is requested twice
   std::vector<std::pair<uint64_t, Addr>> decisions;
   std::map<Addr, uint64_t> retired;
+  std::map<Addr, int> set_of;
   env.decision_hook = [&](const Decision& d) {
     if (!d.parked && is_request(d.opcode)) decisions.push_back({env.cycle(), d.addr});
   };
   env.model.on_retire([&](const RetireInfo& info) { retired[info.addr] = info.retired; });
 
+  // Keep request in offered a header in every cycle, from the cores in turn
   int issued = 0;
   int core = 0;
   uint64_t start_cycle = env.cycle();
   while (issued < requests && !env.failed()) {
     for (int slot = 0; slot < 2 && issued < requests; ++slot) {
       if (env.mesh.request_port.size() >= 8) break;
-      Addr a = env.address(sets[static_cast<size_t>(issued) % sets.size()],
-                           static_cast<uint32_t>(0x1000 + issued / static_cast<int>(sets.size())), 0);
-      bool ok = issued % 2 ? env.caches[core]->store(a, 1) : env.caches[core]->load(a, 1);
+      int set = next_set(issued);
+      int& count = regions[static_cast<size_t>(set)];
+      Addr a = env.address(set, static_cast<uint32_t>(0x1000 + count), 0);
+      bool load = point.loads_only || issued % 2 == 0;
+      bool ok = load ? env.caches[core]->load(a, 1) : env.caches[core]->store(a, 1);
+      if (!ok) {
+        env.fail("core " + std::to_string(core) + " refused a request for the new block " + hex(a));
+        break;
+      }
       core = (core + 1) % kCores;
-      if (ok) ++issued;
+      ++count;
+      set_of[a] = set;
+      ++issued;
     }
     env.step();
   }
   env.drain(200000);
   uint64_t cycles = env.cycle() - start_cycle;
+
+  // Every request decided once and retired
+  if (decisions.size() != static_cast<size_t>(issued) || retired.size() != static_cast<size_t>(issued)) {
+    env.fail(std::to_string(issued) + " requests issued, " + std::to_string(decisions.size()) + " decided and " +
+             std::to_string(retired.size()) + " retired");
+  }
 
   // Window from the 500th decided request over whole pools of requests, ending at or before the 500th from last
   if (decisions.size() < 2 * kWindowMargin + kPoolRequests) {
@@ -1057,12 +1100,34 @@ bool throughput_point(uint64_t seed, const SweepPoint& point) {
     ++measured;
   }
   double occupancy = measured ? occupancy_sum / static_cast<double>(measured) : 0.0;
-  double target = std::min(point.sets == SetChoice::OneBank ? 0.5 : 1.0, 64.0 / std::max(occupancy, 1.0));
+  double target = std::min(point.ceiling, 64.0 / std::max(occupancy, 1.0));
   double pass_line = target - 1.0 / static_cast<double>(window);
+
+  // Longest run of decisions in one bank, and gaps between decisions in the window
+  size_t longest_run = 0;
+  size_t run = 0;
+  int run_bank = -1;
+  size_t gaps = 0;
+  uint64_t first_gap = 0;
+  for (size_t index = first; index <= last; ++index) {
+    auto it = set_of.find(decisions[index].second);
+    int bank = it == set_of.end() ? -1 : bank_of(it->second);
+    run = bank >= 0 && bank == run_bank ? run + 1 : 1;
+    run_bank = bank;
+    longest_run = std::max(longest_run, run);
+    if (index > first && decisions[index].first - decisions[index - 1].first > 1) {
+      if (!gaps) first_gap = decisions[index - 1].first;
+      ++gaps;
+    }
+  }
+
   std::printf("  %-22s CompAck delay %3d: occupancy %6.1f cycles, throughput %.4f, target %.4f, pass line %.4f"
               " (%zu requests over %llu cycles)\n",
               point.name, point.compack_delay, occupancy, rate, target, pass_line, last - first,
               static_cast<unsigned long long>(window));
+  std::printf("   longest one-bank run %zu requests, %zu gaps between decisions", longest_run, gaps);
+  if (gaps) std::printf(", first after the decision at cycle %llu", static_cast<unsigned long long>(first_gap));
+  std::printf("\n");
   const char* ports[5] = {"request in", "snoop out", "response out", "LLC request", "response in"};
   std::printf("   port use:");
   for (int port = 0; port < 5; ++port) {
@@ -1089,11 +1154,18 @@ bool throughput(uint64_t seed) {
       {"occupancy about 128", 105, SetChoice::All},
       {"occupancy about 192", 169, SetChoice::All},
       {"stride of four sets", 11, SetChoice::StrideOfFour},
-      {"one-bank stream", 11, SetChoice::OneBank},
+      {"random sets, about 30", 7, SetChoice::Random, kRandomSetRequests, true},
+      {"random sets, about 58", 35, SetChoice::Random, kRandomSetRequests, true},
+      {"one-bank stream", 11, SetChoice::OneBank, 4000, false, 0.5},
   };
   bool ok = true;
   for (const auto& point : points) ok &= throughput_point(seed, point);
   return ok;
+}
+
+// One-bank stream held to the requirement's rate
+bool throughput_bank(uint64_t seed) {
+  return throughput_point(seed, {"one-bank stream", 11, SetChoice::OneBank});
 }
 
 // Test list
@@ -1177,6 +1249,7 @@ std::vector<TestCase> tests() {
        }},
       {"latency", latency},
       {"throughput", throughput},
+      {"throughput_bank", throughput_bank},
   };
   for (const auto& race : race_tests()) list.push_back({race.name, race.run});
   for (const auto& race : murphi_tests()) list.push_back({race.name, race.run});
