@@ -33,8 +33,8 @@ top_suite_nolazy_ARGS := +test=suite +mode=0x03
 $(foreach test,$(TOP_MODE_SUITES),$(eval $(test)_SEEDS := 1 2))
 
 # Groups that run the harness of top_random, to avoid building the design once per group
-TOP_SHARED_TESTS := top_directed top_perf top_throughput top_modes top_quiet top_races top_races16 top_storm \
-  top_folds top_early_invack top_murphi top_murphi_reset_mode top_reset top_compress \
+TOP_SHARED_TESTS := top_directed top_perf top_throughput top_throughput_bank top_modes top_quiet top_races \
+  top_races16 top_storm top_folds top_early_invack top_murphi top_murphi_reset_mode top_reset top_compress \
   top_registers
 TOP_SHARED_TESTS += top_errors top_ecc top_ecc_recovery top_ecc_random $(TOP_MODE_SUITES)
 TESTS += $(TOP_SHARED_TESTS)
@@ -42,6 +42,8 @@ TESTS += $(TOP_SHARED_TESTS)
 top_directed_ARGS := +test=directed
 top_perf_ARGS := +test=perf
 top_throughput_ARGS := +test=throughput
+top_throughput_SEEDS := 1 2
+top_throughput_bank_ARGS := +test=throughput_bank
 top_modes_ARGS := +test=modes
 top_modes_SEEDS := 1 2
 top_errors_ARGS := +test=errors
