@@ -709,9 +709,12 @@ top_directed           1          same-set gaps of 1 to 4 for extension then Put
                                   stale-generation acks (R6)
 top_perf               1          lookup and first-flit latency on free ports and  passes
                                   beside writebacks (R8)
-top_throughput         1          throughput sweep at occupancy 32, 60, 64, 96,    passes     
-                                  128 and 192 with per-port use (R8, R9, R16)
-                                  and the one-bank stream (R10)
+top_throughput         1 2        throughput sweep at occupancy 32, 60, 64, 96,    fails
+                                  128 and 192 with per-port use (R8, R9, R16),
+                                  sets drawn at random at occupancy 30 and 58,
+                                  and the one-bank stream at half rate (R10)
+top_throughput_bank    1          the one-bank stream held to one request per      fails
+                                  cycle
 top_modes              1 2        register sequence: MODE write in the first       passes     
                                   cycle after reset (R14), reset values, region
                                   sizes above 16 and writes during the drain and
@@ -1336,11 +1339,29 @@ or its CompAck. Its occupancy is the difference. The throughput of a run
 counts the requests in a window of whole 64-request groups from the 500th
 decided request and divides them by the cycles between the decisions at its
 ends, and the occupancy is the mean over the same requests.
-The target is ``min(1, 64 / occupancy)``, or half a request per cycle for a
-stream whose sets all fall in one bank, and the pass line is the target less
-one request over the window's cycles, the counting resolution. The cache
-models' CompAck delay sets the occupancy of each point, and the streams are
-conflict-free GetS and GetM with LLC hits.
+The target is ``min(1, 64 / occupancy)``, and the pass line is the target
+less one request over the window's cycles, the counting resolution. The cache
+models' CompAck delay sets the occupancy of each point. Request in is offered
+a header in every cycle from the cores in turn, the LLC bank is always ready
+and answers after a fixed 8 cycles, and credits return after 1 cycle.
+
+The sweep sends conflict-free GetS and GetM in turn with LLC hits to the sets
+in order, so the four array banks take turns. Two points of ``top_throughput``
+send 12,800 GetS instead, each for block 0 of a new region in a set drawn at
+random from the seed, so that a cycle lost now and then, as after a long run
+of requests to one bank, shows in the window. A set takes at most 15 regions
+of one stream, so nothing is evicted. Every point fails when the stream
+evicted or forwarded, or when a request was not decided exactly once and
+retired. Each point also prints the longest run of decisions in one bank (the
+bank of a set is given in the directory array notes, section "Storage
+layout") and the gaps between decisions in its window. Both random-set
+points lose 5 to 10 cycles in windows of 11,776 requests on seeds 1 to 4 and
+miss their pass line, so ``top_throughput`` fails today.
+
+A stream whose sets all fall in bank 0 runs twice. In ``top_throughput`` it is
+held to half a request per cycle, the one-bank rate of the array budget. In
+``top_throughput_bank`` it is held to the requirement's target, which it
+misses today, so that test is a known issue.
 
 =============================================== =============== ===============
 Item                                            Required        Measured
@@ -1358,7 +1379,10 @@ throughput at occupancy 96.0                    0.6664          0.6667
 throughput at occupancy 128.0                   0.4998          0.5000
 throughput at occupancy 192.0                   0.3332          0.3333
 stride of four sets, occupancy 34.0             0.9996          1.0000
+random sets, occupancy 30.0                     0.9999          0.9992
+random sets, occupancy 58.0                     0.9999          0.9992
 one-bank stream, occupancy 34.0                 0.4998          0.5000
+one-bank stream against the requirement         0.9998          0.5000
 longest acknowledgement delay, any test         511 cycles      448 cycles
 =============================================== =============== ===============
 
