@@ -532,8 +532,8 @@ count does not match its opcode, or that starts a new ``head`` before the
 previous message's ``tail``. A header of a one-flit opcode without ``tail``,
 or of a data opcode with ``tail``, is reported malformed at the header. A flit
 without ``head`` where a header is expected is read as a header and rejected
-as one, by the first check that it fails in the order source id, reserved
-opcode, class and length. After reset (see Reset) flits up to the first
+by the first check that it fails in the order source id, reserved opcode and
+class, and otherwise as malformed. After reset (see Reset) flits up to the first
 ``head`` are dropped without a record instead. When a message is rejected at a
 flit without ``tail``, every flit after it up to the next ``head`` is dropped,
 tails included, so a following ``head`` is not refused. The checks of a PutM that depend on its
