@@ -856,8 +856,9 @@ Throughput                       min(1, 64 / occupancy) requests per cycle for
 One-bank throughput              half a lookup per cycle for a stream whose sets all
                                  fall in one array bank, because each lookup reads and
                                  writes its bank and a way bank is a single-port macro.
-                                 A run of at most N consecutive lookups in one bank
-                                 keeps the full rate.
+                                 A run of 16 consecutive lookups in one bank holds
+                                 request in for a cycle, and a shorter run can do so
+                                 after other runs have left writes waiting.
 Array bank of a set              the XOR of the five 2-bit pairs of the set index
 Storm                            every accepted request completes within 4,000 cycles
                                  when acknowledgements return within 200
