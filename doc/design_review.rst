@@ -421,7 +421,7 @@ Shared write buffer
 -------------------
 
 The per-bank write buffers of whole rows were replaced by one buffer of 10
-records of 4 lanes shared by the four banks, with a lane select at S2 in place
+records (16 since the change in "Deeper write buffer and port timing" below) of 4 lanes shared by the four banks, with a lane select at S2 in place
 of the drain history, one free count for the issue hold, and one corrected way
 written back per lookup (see the directory array notes, section "Write
 buffer"). The change was reviewed from the documents alone, like the plan.
@@ -818,3 +818,97 @@ was worked out from the RTL and needed no change to it.
        ``top_storm``, ``top_throughput`` and ``top_ecc_recovery`` measured at
        most 9 cycles to screening and a stall of 6, with the harness's random
        LLC bank, which held single commands up to 7 cycles.
+
+Deeper write buffer and port timing
+-----------------------------------
+
+Conflict-free GetS traffic with LLC hits and sets drawn at random lost a cycle
+of request in now and then (for example 10 cycles over a window of 11,776
+requests at an occupancy of 30), against the pass line of one cycle per
+window. Each lost cycle followed a run of lookups whose sets fell mostly in
+one bank, whose write records could not drain while S1 read that bank, until
+the issue hold stopped request in. The write buffer was deepened from 10 to 16
+records with no other change to its rules. The layout's port timing was
+changed at the same time from one 250 ps latency of the port clock, which was
+earlier than every branch of the tree that it stood for, to the first and last
+register clock arrival of each corner (see the timing notes, section
+"Layout"). A planned change of the register block, decoding ``paddr`` in the
+APB setup phase, was reviewed as well but not built, because the layout with
+the corrected port timing had no failing path (the ``paddr`` path to the error
+count met by +348.24 ps at the slow corner). Both changes were reviewed from
+the documents alone, like the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - At 16 records the free count runs from 0 to 16. A count of four bits
+       would read an empty buffer as 0 at the end of the reset walk, and the
+       issue hold would never let a lookup issue.
+     - major
+     - ``WB_CNT_W`` is ``$clog2(WB_DEPTH + 1)``, 5 bits.
+     - the free-count assertion of ``bzd_dirarray_wbuf_chk`` in every test,
+       ``make lint`` and ``make elab`` at every size
+   * - D2
+     - Figures written for 10 records: the error-injection rule named a free
+       count of 10 for an empty buffer, the buffer's largest fill, the
+       one-bank rate of the lookup testbench and the lane count.
+     - minor
+     - The directory array notes name ``WB_DEPTH`` in the injection rule and
+       give the figures for 16 records (at most 14 buffered, 0.60 lookups per
+       cycle in the testbench's one-bank stream). The harness injects after
+       32 cycles without a decision to the set, and a record can wait up to
+       29 cycles at 16 records, so that margin is now 3 cycles.
+     - ``top_ecc``, ``top_ecc_random``, ``lookup_unit``
+   * - D3
+     - Holds remain at 16 records. A run of 16 lookups in one bank holds
+       request in for a cycle, and a shorter run can after other runs have
+       left records waiting. A cycle model of random banks gave about one held
+       cycle per million lookups.
+     - minor
+     - Accepted and stated in the interface specification, section
+       "Performance". The pass line allows one lost cycle per window.
+     - ``top_throughput`` (random sets at occupancies of about 30 and 58,
+       12,800 requests each)
+   * - D4
+     - A stream whose sets all fall in one bank runs at half a request per
+       cycle at any depth, because a way bank is a single-port macro that
+       takes one read or one write per cycle. The requirements ask for one
+       request per cycle of any conflict-free traffic.
+     - major
+     - None in this design. The rate is stated in the interface
+       specification and listed as a known issue.
+     - ``top_throughput_bank`` (known issue), ``top_throughput`` (half rate)
+   * - D5
+     - Setup-phase decode of APB: an access phase held through a reset would
+       find its select reset and lose its write; a MODE refusal sampled at
+       setup and the mode sequence started from the live state could
+       disagree; a final select that saturates every counter would stop the
+       event counters from wrapping.
+     - major
+     - Not built. The change was not needed for timing.
+     - none
+   * - D6
+     - One source latency of the port clock serves every corner, so any
+       single value leaves one corner's input hold, output setup or output
+       hold 205 ps to 243 ps optimistic.
+     - major
+     - Port delays count from the clock arrival at a register clock pin of
+       this tile, so each corner takes its own tree. The final report times
+       each corner against the first and last pin of its own routed tree.
+     - ``make pnr``
+   * - D7
+     - The model takes the clock to reach the roots of two tiles' trees at
+       the same time. Skew between them comes straight off input setup and
+       output hold, or off input hold and output setup.
+     - minor
+     - Not modelled. No skew between tiles is specified. Listed in the timing
+       notes and the README.
+     - none
+
