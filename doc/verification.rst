@@ -379,7 +379,7 @@ The rates below were measured on the simulator with seed 1.
 Stream                                         Result
 ============================================== ===================
 32 conflict-free lookups to one set            1.00 per cycle
-48 lookups to different sets of one bank       0.55 per cycle
+48 lookups to different sets of one bank       0.60 per cycle
 24 lookups beside 30 parked retry entries      58 cycles
 ============================================== ===================
 
