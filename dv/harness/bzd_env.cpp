@@ -362,6 +362,18 @@ void LlcBank::step(uint64_t now) {
 // APB
 
 void ApbDriver::drive(Vbzd_top& top) {
+  cycle_driven_ = phase_ == 0 && !cycles_.empty();
+  if (cycle_driven_) {
+    const Cycle& pins = cycles_.front();
+    top.psel = pins.select;
+    top.penable = pins.enable;
+    top.pwrite = pins.write;
+    top.paddr = pins.addr;
+    top.pwdata = pins.data;
+    top.pstrb = pins.strobe;
+    top.pprot = pins.prot;
+    return;
+  }
   if (phase_ == 0 && !queue_.empty()) phase_ = 1;
   else if (phase_ == 1) phase_ = 2;
   if (phase_ == 0) {
@@ -379,8 +391,15 @@ void ApbDriver::drive(Vbzd_top& top) {
   top.pprot = 0;
 }
 
-void ApbDriver::sample(Vbzd_top& top) {
-  if (phase_ != 2 || !top.pready) return;
+void ApbDriver::sample(Vbzd_top& top, bool in_reset) {
+  if (cycle_driven_) {
+    Cycle pins = std::move(cycles_.front());
+    cycles_.pop_front();
+    cycle_driven_ = false;
+    if (pins.seen) pins.seen({top.prdata, top.pready != 0, top.pslverr != 0, in_reset});
+    return;
+  }
+  if (in_reset || phase_ != 2 || !top.pready) return;
   Access access = queue_.front();
   queue_.pop_front();
   phase_ = 0;
@@ -523,6 +542,7 @@ void Env::sample_outputs() {
         top.llc_req_valid || top.irq) {
       fail("an output is active while rst_n is low");
     }
+    apb.sample(top, true);
     return;
   }
   sample_.request_in = top.req_in_valid && top.req_in_ready;
@@ -556,7 +576,7 @@ void Env::sample_outputs() {
   }
   sample_.llc_rsp = top.llc_rsp_valid && top.llc_rsp_ready;
   if (top.llc_rsp_valid && !top.llc_rsp_ready) fail("llc_rsp_ready low outside reset");
-  apb.sample(top);
+  apb.sample(top, false);
 }
 
 void Env::process_edge() {
@@ -840,6 +860,12 @@ bool Env::write_reg(uint32_t offset, uint32_t value) {
 uint32_t Env::mode_value(const Mode& mode) {
   return (static_cast<uint32_t>(mode.rlog) << BZD_MODE_RLOG_SHIFT) | (mode.hash ? BZD_MODE_HASH_MASK : 0u) |
          (mode.lazy ? BZD_MODE_LAZY_MASK : 0u);
+}
+
+bool Env::apply_mode_write(const Mode& next, bool walk_running) {
+  bool accepted = model.mode_write(cycle_, next, walk_running);
+  if (accepted) mode_write_cycle_ = cycle_;
+  return accepted;
 }
 
 // Write MODE and check the answer, the pending mode and the drain bit

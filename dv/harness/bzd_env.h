@@ -240,7 +240,7 @@ class Cache {
   uint64_t completed_ = 0;
 };
 
-// APB requester that runs one access at a time
+// APB requester that runs one access at a time, or drives pins given cycle by cycle
 class ApbDriver {
  public:
   struct Access {
@@ -249,18 +249,44 @@ class ApbDriver {
     uint32_t data = 0;
     std::function<void(uint32_t, bool)> done;
   };
+
+  // Completer outputs of one driven cycle, sampled in reset too
+  struct Answer {
+    uint32_t data = 0;
+    bool ready = false;
+    bool error = false;
+    bool reset = false;
+  };
+
+  // Pins of one cycle, driven ahead of queued accesses
+  struct Cycle {
+    bool select = false;
+    bool enable = false;
+    bool write = false;
+    uint32_t addr = 0;
+    uint32_t data = 0;
+    uint32_t strobe = 0xf;
+    uint32_t prot = 0;
+    std::function<void(const Answer&)> seen;
+  };
+
   void push(const Access& access) { queue_.push_back(access); }
-  bool idle() const { return queue_.empty() && phase_ == 0; }
+  void push_cycle(const Cycle& cycle) { cycles_.push_back(cycle); }
+  size_t cycles_left() const { return cycles_.size(); }
+  bool idle() const { return queue_.empty() && cycles_.empty() && phase_ == 0; }
   void abandon() {
     queue_.clear();
+    cycles_.clear();
     phase_ = 0;
   }
   void drive(Vbzd_top& top);
-  void sample(Vbzd_top& top);
+  void sample(Vbzd_top& top, bool in_reset);
 
  private:
   std::deque<Access> queue_;
+  std::deque<Cycle> cycles_;
   int phase_ = 0;
+  bool cycle_driven_ = false;
 };
 
 // Statistics that tests report
@@ -361,6 +387,9 @@ class Env {
   bool write_reg(uint32_t offset, uint32_t value);
   bool check_registers();
   bool change_mode(const Mode& next);
+
+  // MODE write that a test drove itself, handed to the model in the write's access phase
+  bool apply_mode_write(const Mode& next, bool walk_running);
 
   // Mode sequence, one step at a time, as the host runs it for every slice
   static uint32_t mode_value(const Mode& mode);
