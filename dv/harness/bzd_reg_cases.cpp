@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <string>
 
+#include "bzd_apb.h"
 #include "bzd_env.h"
 #include "bzd_races.h"
 #include "bzd_regs.h"
@@ -200,11 +201,13 @@ bool register_map(uint64_t seed) {
 }  // namespace
 
 std::vector<RaceTest> register_tests() {
-  return {
+  std::vector<RaceTest> tests = {
       {"response_in_rejects", response_in_rejects},
       {"response_in_framing", response_in_framing},
       {"register_map", register_map},
   };
+  for (const RaceTest& test : apb_tests()) tests.push_back(test);
+  return tests;
 }
 
 }  // namespace bzd

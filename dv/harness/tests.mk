@@ -3,7 +3,7 @@
 TOP_HARNESS_CPP := dv/model/bzd_ref_model.cpp dv/harness/bzd_env.cpp dv/harness/bzd_cache.cpp \
   dv/harness/bzd_tests.cpp dv/harness/bzd_races.cpp dv/harness/bzd_ackdelay.cpp dv/harness/bzd_cover.cpp \
   dv/harness/bzd_murphi.cpp dv/harness/bzd_modes.cpp dv/harness/bzd_reset_tests.cpp dv/harness/bzd_compress.cpp \
-  dv/harness/bzd_reg_cases.cpp dv/harness/bzd_ecc.cpp dv/harness/bzd_answers.cpp
+  dv/harness/bzd_reg_cases.cpp dv/harness/bzd_ecc.cpp dv/harness/bzd_answers.cpp dv/harness/bzd_apb.cpp
 TOP_HARNESS_SOURCES := -f rtl/bzd_sim.f -f rtl/bzd.f -f rtl/bzd_chk.f dv/harness/bzd_trace_mon.sv \
   dv/harness/bzd_slice_mon.sv
 
@@ -35,7 +35,7 @@ $(foreach test,$(TOP_MODE_SUITES),$(eval $(test)_SEEDS := 1 2))
 # Groups that run the harness of top_random, to avoid building the design once per group
 TOP_SHARED_TESTS := top_directed top_perf top_throughput top_modes top_quiet top_races top_races16 top_storm \
   top_folds top_early_invack top_murphi top_murphi_reset_mode top_reset top_compress \
-  top_registers
+  top_registers top_apb top_apb_reset
 TOP_SHARED_TESTS += top_errors top_ecc top_ecc_recovery top_ecc_random $(TOP_MODE_SUITES)
 TESTS += $(TOP_SHARED_TESTS)
 
@@ -69,6 +69,14 @@ top_compress_ARGS := +test=compress
 
 # Rejected responses, the register map and a refused mode write
 top_registers_ARGS := +test=registers
+
+# APB sequencing: back-to-back and gapped transfers, abandoned setup phases, side effects beside traffic, unmapped
+# writes and transfers from the first cycle after reset, then transfers whose setup phase is before a reset and
+# whose access phase is after it
+top_apb_ARGS := +test=apb
+top_apb_SEEDS := 1 2
+top_apb_reset_ARGS := +test=apb_reset
+top_apb_reset_SEEDS := 1 2
 
 # Error injection into the directory array: corrected errors, lost keys and bodies, and random traffic
 top_ecc_ARGS := +test=ecc
