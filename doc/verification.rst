@@ -539,8 +539,9 @@ Mesh                        per channel and core pair in order, hop latency with
 LLC bank and memory         random ``llc_req_ready``, per-block command order,
                             Data to the requester after a latency, Write to
                             memory with WriteDone, Flush with FlushDone
-APB driver                  one access at a time, register offsets from
-                            ``sw/include/bzd_regs.h``
+APB driver                  one access at a time, or pins given cycle by cycle
+                            with the answer of every cycle, reset included,
+                            register offsets from ``sw/include/bzd_regs.h``
 Scoreboard                  the reference model, fed with every accepted request
                             and acknowledgement, every decision and every
                             outbound message
@@ -786,6 +787,15 @@ top_compress           1          32,768 private blocks in whole regions at     
 top_registers          1          response-in framing and rejected responses,      passes
                                   register map, unmapped reads, refused MODE
                                   writes only when refused
+top_apb                1 2        APB transfers back to back and with idle gaps,   passes
+                                  setup phases dropped for another address,
+                                  counter clears, log, interrupts, PACE and MODE
+                                  while busy beside traffic, a write to every
+                                  unmapped offset, transfers from the first cycle
+                                  after reset (see APB sequencing tests)
+top_apb_reset          1 2        transfers whose setup phase comes before the     fails,
+                                  end of reset and whose access phase comes in     listed
+                                  the first cycle after it
 top_ecc                1          single-bit and one-copy key errors corrected,    passes     
                                   counted and written back, a lost body in an
                                   invalid way, the fields of corrected records in
@@ -937,6 +947,98 @@ credits       8 snoop and 8 response flits before the first credit returns,
               and all 12 of each in the end. Passes, except the ``irq`` check
               of the power-on reset with seed 1.
 ============= ================================================================
+
+APB sequencing tests
+--------------------
+
+``top_apb`` drives the APB port pin by pin while light traffic runs beside it
+(loads, stores and Puts of 128 cores over four sets of 20 regions, so that
+lookups, region hits, demotions, evictions and folds are counted). In every
+access phase ``pready`` must be high, a read must return what the interface
+specification and the reference model give for its cycle, and a write must end
+with PSLVERR exactly when the specification refuses it. A write to an unmapped
+offset must end with PSLVERR and change, count and log nothing, as a read of
+one returns 0 with PSLVERR. ``pstrb`` and ``pprot`` are random on every write,
+the address, data and direction are random in idle cycles, and ``irq`` is
+checked in every cycle.
+
+The expected values come from a register shadow in ``dv/harness/bzd_apb.cpp``.
+It applies each write in its access phase, so the next transfer must see it. It
+takes every event that the model counts or logs in the cycle in which the
+harness saw it: the decision for the lookup, region, demotion, merge and stale
+counters and the log, and the Inv or BackInv on snoop out for CNT_DIRINV. The
+specification gives no cycle in which a counter, the log, IRQ_STATUS or STATUS
+shows such an event, nor how a clear and an event of the same cycle are
+ordered, so the test lets every event show up to 2 cycles before or after that
+cycle. A refused MODE write counts and logs in the same way. STATUS idle may
+differ from the model by 18 cycles (the 16-cycle retire window and those 2),
+and it is not checked during a mode change, because the model starts every
+flush eviction when the drain ends. ``irq`` may follow IRQ_STATUS and IRQ_EN
+one cycle late. A read whose value this leaves open must lie in the range that
+the allowed cycles give, and each case prints how many checks had one legal
+answer.
+
+=============== ===============================================================
+Case            What is driven
+=============== ===============================================================
+back_to_back    Every register written and read back at once on a quiet slice,
+                then eight bursts of 150 to 300 transfers with no idle cycle,
+                over the whole 4 KB map (a quarter of them unmapped) with random
+                data, beside traffic.
+gaps            Six bursts with 0 to 40 idle cycles ahead of each transfer. One
+                transfer in five has a setup phase of another transfer in the
+                cycle before its own, often a write of all ones to the register
+                that it reads, and the dropped setup phase must change nothing.
+side_effects    Every counter is cleared and read back at once beside reads of
+                other counters while they count. Two refused MODE writes are
+                each followed at once by reads of the log, ERR_COUNT, the
+                address and IRQ_STATUS. ERR_INFO is written with and without
+                bit 0, IRQ_STATUS is cleared bit by bit while IRQ_EN changes,
+                and PACE falls from 24 to 8. A MODE write of the applied mode
+                is followed at once by a refused one and an ignored commit,
+                STATUS is polled to flushed, and a refused write, the commit
+                and at once a new accepted MODE write follow.
+unmapped_writes Each of the 1,002 unmapped word offsets is written once on a
+                quiet slice, half of them with all ones, and each write is
+                followed at once by a read. 300 more follow beside traffic.
+resets          Every register read and the writes with side effects back to
+                back from the first cycle after reset, also after a reset that
+                follows a setup phase of a write that the requester drops.
+                Resets inside random bursts, each followed by a burst from the
+                first cycle after it.
+=============== ===============================================================
+
+In ``top_apb`` the requester is reset with the slice, so the bus is idle in
+reset and a transfer that has not completed is dropped. ``top_apb_reset``
+keeps the requester running. Each transfer of a list of reads and writes has
+its setup phase in the last cycle of a reset of 1 to 8 cycles, or in the cycle
+before the reset with its access phase held through it. The access phase in
+the first cycle after reset must complete as any other (the specification
+says that APB accesses work from the first cycle after reset and that
+``pready`` is high in every access phase), and ``pready`` must be low in every
+access phase in reset, since no port accepts a transfer while its logic is in
+reset.
+
+You can run one test with
+``build/test/top_random/verilator/obj/sim +test=apb +verilator+seed+2``, and
+``+verbose`` prints every transfer and every change of ``irq``.
+
+The results below were measured under both simulators with seeds 1 and 2.
+
+=============== ===============================================================
+Test            Result
+=============== ===============================================================
+top_apb         Passes. Seed 1 drives 6,893 transfers, of which 6,432 have one
+                legal answer, and seed 2 drives 7,247, of which 6,790 have one.
+                ``irq`` is checked in about 43,000 cycles per seed. Every write
+                to an unmapped offset ends with PSLVERR.
+top_apb_reset   Fails with both seeds. A read whose setup phase is in the last
+                cycle of reset returns 0 without PSLVERR (PACE, IRQ_EN, an
+                unmapped offset), and a write to an unmapped offset ends without
+                PSLVERR. A MODE write there ends without PSLVERR and the run
+                stops on the ``a_write_starts`` assertion of the mode checker,
+                so the held access phases are not reached.
+=============== ===============================================================
 
 Compression test
 ----------------
