@@ -11,9 +11,16 @@ APB access
 ----------
 
 Every access completes without wait states. The block samples the read data
-and the response in the setup phase and returns them in the access phase, so
-a read returns the register as it was at the end of the setup phase. A write
-takes effect at the end of its access phase. Byte strobes (``pstrb``) and
+and the response in every cycle in which no access completes and returns them
+in the access phase, so a read returns the register as it was at the end of
+the setup phase. A write takes effect at the end of its access phase. The
+three sampling registers have no reset. In reset they take the value that
+each register reads in the first cycle after reset, and a MODE write is
+refused there because ``init_busy`` is high in reset. A transfer whose setup
+phase falls in reset, or whose access phase waits through it, therefore
+completes in the first cycle after reset as one that started then. The
+register block must supply those reset values itself, since after a one-cycle
+reset the registers still hold their old values in the reset cycle. Byte strobes (``pstrb``) and
 protection (``pprot``) are ignored, and every write writes the whole register.
 A write to a read-only register has no effect and completes without an error.
 

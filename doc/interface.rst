@@ -837,7 +837,12 @@ that walk ends. Response in and the LLC response port accept from the first
 cycle after reset. Inbound flits are dropped until a flit with ``head``. Credit
 counters restart at their reset values, so the mesh links, cache models and LLC
 bank must be reset together with the slice, and caches drop their contents. APB
-accesses work from the first cycle after reset.
+accesses work from the first cycle after reset. ``pready`` is low in reset, so an
+APB transfer whose setup phase falls in reset, or whose access phase is held
+through reset, completes in the first cycle after reset, as a transfer whose
+setup phase is in that cycle would. It reads the reset values, gets PSLVERR at
+an unmapped offset, and a write takes effect then. A MODE write is refused,
+since the reset walk is running.
 
 Performance
 -----------

@@ -52,7 +52,6 @@ module bzd_csr
   localparam int unsigned STATUS_FLUSHED = 2;
   localparam int unsigned STATUS_IDLE = 3;
 
-  logic setup;
   logic access;
   logic write;
   logic [11:0] counter_offset;
@@ -61,6 +60,7 @@ module bzd_csr
   logic mapped;
   logic refuse;
   logic [31:0] read_value;
+  logic [31:0] reset_read_value;
   logic [31:0] rdata_q;
   logic error_q;
   logic refuse_q;
@@ -93,7 +93,6 @@ module bzd_csr
   logic pending_lazy;
 
   // Decode the APB phase
-  assign setup = apb.psel && !apb.penable;
   assign access = apb.psel && apb.penable;
   assign write = access && apb.pwrite;
 
@@ -145,19 +144,41 @@ module bzd_csr
     endcase
   end
 
+  // Select what each register reads in the first cycle after reset. A transfer whose setup
+  // phase falls in reset answers with it, because after a one-cycle reset the registers still
+  // hold their old values in that cycle.
+  always_comb begin
+    reset_read_value = '0;
+    case (apb.paddr)
+      REG_ID: reset_read_value = BZD_ID_VALUE;
+      REG_PARAMS: reset_read_value = PARAMS_VALUE;
+      REG_STATUS: begin
+        reset_read_value[STATUS_INIT] = 1'b1;
+        reset_read_value[STATUS_IDLE] = 1'b1;
+      end
+      REG_MODE: begin
+        reset_read_value[RLOG_W-1:0] = MODE_RLOG_RESET;
+        reset_read_value[MODE_HASH]  = MODE_HASH_RESET;
+        reset_read_value[MODE_LAZY]  = MODE_LAZY_RESET;
+      end
+      REG_PACE: reset_read_value[PACE_W-1:0] = PACE_W'(PACE_RESET);
+      REG_IRQ_EN: reset_read_value[IRQ_W-1:0] = IRQ_EN_RESET;
+      default: reset_read_value = '0;
+    endcase
+  end
+
   // A mode write is refused during the reset walk, once a mode change has started, or for a
   // region above 16 blocks
   assign refuse = apb.pwrite && apb.paddr == REG_MODE &&
       (ctl.init_busy || !mode_running || apb.pwdata[RLOG_W-1:0] > RLOG_W'(MAX_RLOG));
 
-  // Sample read data and the response in the setup phase, so there are no wait states
+  // Sample read data and the response in every cycle in which no access completes, so
+  // there are no wait states. A transfer whose setup phase falls in reset, or whose access
+  // phase waits through it, answers from the last cycle of reset, so these registers take
+  // no reset.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rdata_q  <= '0;
-      error_q  <= 1'b0;
-      refuse_q <= 1'b0;
-    end else if (setup) begin
-      rdata_q  <= read_value;
+    if (!access || !rst_n) begin
+      rdata_q  <= rst_n ? read_value : reset_read_value;
       error_q  <= !mapped || refuse;
       refuse_q <= refuse;
     end

@@ -29,9 +29,9 @@ module bzd_csr_chk
   assign setup  = psel && !penable;
   assign access = psel && penable;
 
-  // Every access phase follows a setup phase and completes at once
+  // Every access phase follows a setup phase or a reset, and completes at once
   a_setup_first :
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> $past(setup));
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> $past(setup) || !$past(rst_n));
   a_no_wait :
   assert property (@(posedge clk) disable iff (!rst_n) access |-> pready);
   a_error_in_access :
