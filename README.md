@@ -60,7 +60,7 @@ This is release 1.0 of the slice.
   rejected however long it waits behind earlier messages.
 - Error-log records of ECC errors name the way, the entry format and the
   block or region address, or the set of a lost key.
-- One write buffer of 10 records shared by the four array banks, holding only
+- One write buffer of 16 records shared by the four array banks, holding only
   the ways that a decision writes.
 - Build sizes: the number of cores, trackers, sets and retry entries is set at
   build time from four package macros. The full size is the product; reduced
@@ -116,23 +116,25 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | throughput, occupancy 96 cycles | 64 / 96 = 0.6667 | 0.6667 | `make test-top_throughput` |
 | throughput, occupancy 128 cycles | 64 / 128 = 0.5000 | 0.5000 | `make test-top_throughput` |
 | throughput, occupancy 192 cycles | 64 / 192 = 0.3333 | 0.3333 | `make test-top_throughput` |
-| one-bank stream | half rate | 0.5000 | `make test-top_throughput` |
+| throughput, sets drawn at random, occupancy about 30 and 58 cycles | 1 request per cycle | RANDOM30 and RANDOM58 (12,800 requests each) | `make test-top_throughput` |
+| throughput, every set in one array bank | 1 request per cycle | 0.5000, known issue | `make test-top_throughput_bank` |
 | storm, worst request completion | 4,000 cycles with acks within 200 | 585 cycles (one set), 539 cycles (one bank, retry queue full), PACE 8 | `make test-top_storm` |
 | compression, region size 8, 32,768 private blocks | no directory-induced invalidation | 0 | `make test-top_compress` |
 | compression, block-only mode, same trace | some | 16,384 | `make test-top_compress` |
 | line and branch coverage of the RTL | 90% each | 99.8% of lines, 99.1% of branches (doc/coverage.rst) | `make coverage` |
 | longest acknowledgement delay in any test | 511 cycles (specification) | 448 cycles | `make test` |
-| clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, setup slack +22 ps by the layout estimate, hold +16.2 ps at the fast corner | `make synth` |
-| size | | 457,212 cells, 241,573 um2, 74,440 flip-flops, 64 + 2 macros | `make synth` |
-| shortest period, speed build | | 1,727 ps by the layout estimate | `make synth SYNTH_GOAL=speed` |
-| size of the layout build (16 cores, 8 trackers, 128 sets, 8 retry entries) | | 168,852 cells, 199,647 um2, 27,092 flip-flops, 64 macros, setup slack +60 ps by the layout estimate | `make pnr` (`pnr-synth`) |
-| flip-flops of bzd_dirarray | at most 20,000 | 10,608 | `make synth` |
-| layout at the layout size, setup at the slow and fast corners | no negative slack | +192.01 ps (WC), +888.63 ps (BC) | `make pnr` |
-| layout at the layout size, hold at the slow and fast corners | no negative slack | +46.13 ps (WC), +15.00 ps (BC) | `make pnr` |
-| layout at the layout size, routing | every net routed, no router DRC violation | 261,746 of 261,746 nets, 0 violations | `make pnr` |
-| layout at the layout size, size | | 168,852 cells after synthesis, 254,272 after layout, 64 macros, die 674.4 um square | `make pnr` |
-| layout at the layout size, run time | | 47 min 14 s for one call (synthesis 188 s, layout 2,352 s, equivalence 287 s) on 8 shared cores | `make pnr` |
-| routed netlist equal to the RTL of its size | proved | proved (exit 0) in 287 s | `make pnr` |
+| clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, setup slack 0 ps by the layout estimate, hold +15.3 ps at the fast corner | `make synth` |
+| size | | 511,141 cells, 248,961 um2, 78,821 flip-flops, 64 + 2 macros | `make synth` |
+| shortest period, speed build | | 1,713 ps by the layout estimate | `make synth SYNTH_GOAL=speed` |
+| size of the layout build (16 cores, 8 trackers, 128 sets, 8 retry entries) | | 190,085 cells, 202,716 um2, 29,007 flip-flops, 64 macros, setup slack +1 ps by the layout estimate | `make pnr` (`pnr-synth`) |
+| flip-flops of bzd_dirarray | at most 20,000 | 14,989 | `make synth` |
+| layout at the layout size, port clock | each port check from the first or last clock arrival of the tile's own tree (doc/timing.rst) | 315.89 to 633.30 ps (WC), 200.23 to 377.82 ps (BC) | `make pnr` |
+| layout at the layout size, setup at the slow and fast corners | no negative slack | +265.94 ps (WC), +840.06 ps (BC) | `make pnr` |
+| layout at the layout size, hold at the slow and fast corners | no negative slack | +43.14 ps (WC), +17.31 ps (BC) | `make pnr` |
+| layout at the layout size, routing | every net routed, no router DRC violation | 279,576 of 279,576 nets, 0 violations | `make pnr` |
+| layout at the layout size, size | | 190,085 cells after synthesis, 272,090 after layout, 64 macros, die 679.5 um square | `make pnr` |
+| layout at the layout size, run time | | synthesis 99 s, layout 1,297 s, equivalence 353 s (29 min 9 s) in one call on 8 shared cores | `make pnr` |
+| routed netlist equal to the RTL of its size | proved | proved (exit 0) in 353 s | `make pnr` |
 | no two trackers hold one block, each acknowledgement count reaches zero once | proved | proved by k-induction at the proof size; bounded at full size (13 and 12 cycles) | `make formal-ci` |
 | clean `.ci/run` on 8 cores | 30 minutes | 20 min 56 s (lint, elab, test, coverage, proofs and mutants) | `.ci/run` |
 | long random regression, 50 seeds each | passes | 487 of 500 runs passed; the 13 failures, all `top_ecc_random`, were a fault of the reference model, which is fixed, and `top_ecc_random` then passed on all 50 seeds (doc/verification.rst) | `make regress` |
@@ -149,16 +151,20 @@ request over the window.
 `make pnr` synthesizes the slice at the layout size of `rtl/sizes.mk` and lays
 it out under the stock OpenROAD flow on ASAP7 with `syn/pnr/config.mk` and
 `syn/pnr/bzd_pnr.sdc`, then proves the routed netlist equal to the RTL of the
-same size and reads the reports with `syn/pnr/report.py`.
+same size and reads the reports with `syn/pnr/report.py`. Every port is timed
+against a register of a neighbouring tile behind a tree like this tile's own:
+input setup and output hold from the last clock arrival at this tile's
+registers, input hold and output setup from the first, each corner from its
+own routed tree.
 
-The full design (457,212 cells) is past the 40,000 cells beyond which a block
+The full design (511,141 cells) is past the 40,000 cells beyond which a block
 is laid out at a reduced size, so the layout size reduces the four size
 macros to 16 cores, 8 trackers, 128 sets and 8 retry entries. The 40,000
 cells are not a size that the reduced build must reach. The four macros scale
 only the sharer vectors, the tracker pool, the retry queue and the rows of
 each way bank, so the layout build keeps the 16 ways, the four banks, the
 five-stage pipeline, the 64 way macros and every unit, and the paths between
-units are laid out too. It comes to 168,852 cells, most of them in the block
+units are laid out too. It comes to 190,085 cells, most of them in the block
 buffers of the ingress and the 16-way datapath of the directory array, whose
 width the macros do not set. A trial synthesis of an earlier RTL at 8 cores
 and 4 retry entries came to 164,068 cells, only 1% fewer, so the layout size
@@ -168,6 +174,23 @@ the full results, and tools/README.rst names the tools that run each step.
 
 ## Known issues
 
+- A stream of conflict-free requests whose sets all fall in one array bank
+  runs at 0.5000 requests per cycle, against the requirement's one request per
+  cycle. Each lookup reads its bank in all 16 ways and writes it later, and a
+  way bank is a single-port macro that takes one read or one write per cycle.
+  `top_throughput_bank` fails on it and is listed in `dv/known_issues.txt`.
+- Traffic spread over the banks runs at one request per cycle, but a run of 16
+  consecutive lookups in one bank holds request in for a cycle, and shorter
+  runs can after other runs have left writes waiting. A cycle model of sets
+  drawn at random gave about one lost cycle per million lookups. The random-set
+  streams of `top_throughput` (12,800 requests each) lost none.
+- The layout times each port from the first or last clock arrival of this
+  tile's own tree at each corner. Skew between the clock roots of two tiles is
+  not modelled (doc/timing.rst, "Layout").
+- The harness injects an ECC error into a set after 32 cycles without a
+  decision to it, on the assumption that the set's writes have left the write
+  buffer. At 16 records a write can wait up to 29 cycles, so the margin is 3
+  cycles.
 - A Put waits behind a GetS, GetM or Upgrade that request in holds for a
   tracker credit, so its first flit can come later than 8 cycles while every
   tracker is in use (design review C7).
