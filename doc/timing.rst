@@ -50,11 +50,11 @@ Running it
 
 ``make synth`` synthesizes ``bzd_top`` from ``rtl/bzd.f``, times hold, checks
 the reports and prints the summary as it runs. It writes the netlist
-(``build/synth/bzd_top.v``), the reports and ``build/synth/summary.txt``, and
-takes about six minutes on 8 cores. It fails when a report is missing or
-empty, a macro count differs from the expected 64 and 2, the clock is out of
-reach, the estimate shows negative setup slack on any listed path, or any hold
-slack is negative. ``make synth-check`` repeats the check on the last reports.
+(``build/synth/bzd_top.v``), the reports and ``build/synth/summary.txt``. It
+fails when a report is missing or empty, a macro count differs from the
+expected 64 and 2, the clock is out of reach, the estimate shows negative
+setup slack on any listed path, or any hold slack is negative.
+``make synth-check`` repeats the check on the last reports.
 
 A balanced build spends spare time on area, so the worst paths of the netlist
 all end near zero slack whatever their depth. To see how much margin a path
@@ -63,55 +63,55 @@ really has, build for speed into a folder of its own::
     make synth SYNTH_GOAL=speed SYNTH_DIR=build/synth/speed
 
 That build aims at the shortest period that the design can reach and lists the
-paths that set it. At full size with ``JOBS=4`` it took 9 to 13 minutes on a
-shared machine, against 3 to 8 minutes for the balanced build.
+paths that set it. It takes longer than the balanced build.
 
 Results
 -------
 
 The balanced figures below were measured by ``make synth`` at full size with
-``JOBS=3`` on the RTL of this release, in 7 minutes 26 seconds while layout ran
-beside it. The speed build (``make synth SYNTH_GOAL=speed``) of the same RTL
-took 8 minutes 56 seconds and gave 488,220 cells and 245,021 um2 with 74,440
-flip-flops and 66 macros.
+``JOBS=3`` on the RTL of this release. The run took about 3.5 minutes while a
+layout and tests ran beside it. The speed build of the same RTL, with
+``SYNTH_GOAL=speed`` and ``JOBS=3``, took 6 minutes beside a layout and gave
+538,881 cells and 252,534 um2 with 78,821 flip-flops and 66 macros.
 
 ========= ============== ========= ============== ============
 Unit      Module         Cells     Area (um2)     Flip-flops
 ========= ============== ========= ============== ============
-ingress   bzd_ingress       33,745        4,927.3        9,217
-dirarray  bzd_dirarray     152,992      198,681.0       10,608
-lookup    bzd_lookup        39,470        5,438.1        6,802
-tracker   bzd_tracker      163,842       23,318.3       34,336
-protocol  bzd_protocol      28,893        4,069.2        6,982
-evict     bzd_evict         34,254        4,581.3        5,609
-csr       bzd_csr            4,006          557.7          886
-total                      457,212      241,573.3       74,440
+ingress   bzd_ingress       33,757        4,931.5        9,217
+dirarray  bzd_dirarray     205,844      205,970.2       14,989
+lookup    bzd_lookup        40,867        5,494.6        6,802
+tracker   bzd_tracker      163,096       23,339.5       34,336
+protocol  bzd_protocol      29,017        4,075.6        6,982
+evict     bzd_evict         34,520        4,590.6        5,609
+csr       bzd_csr            4,032          558.6          886
+total                      511,141      248,961.0       78,821
 ========= ============== ========= ============== ============
 
 The dirarray area includes the macros, which take 176,671 um2 of the total.
-Most of the dirarray flip-flops hold the 40 lane entries of the write buffer
-and the codewords and syndromes that S2 registers for S3. The tracker holds
-8,192 flip-flops for the per-core record of snoops that have left, which
-screens the answers of every tracker, and 4,096 for the recovery hold, which
-records for each recovery the older trackers that lock its blocks.
+Most of the dirarray flip-flops hold the 64 lane entries of the write buffer
+(16 records of 4 lanes) and the codewords and syndromes that S2 registers for
+S3. The tracker holds 8,192 flip-flops for the per-core record of snoops that
+have left, which screens the answers of every tracker, and 4,096 for the
+recovery hold, which records for each recovery the older trackers that lock
+its blocks.
 
 =================================== ============ =====================
 Figure                              Value        Make target
 =================================== ============ =====================
 fakeram7_256x256 macros             64           ``synth``
 fakeregfile_128x64 macros           2            ``synth``
-Setup slack, layout estimate        +22 ps       ``synth``
-Worst hold slack, fast corner       +16.2 ps     ``synth``
-Shortest period, speed build        1,727 ps     ``synth`` (``SYNTH_GOAL=speed``)
+Setup slack, layout estimate        0 ps         ``synth``
+Worst hold slack, fast corner       +15.6 ps     ``synth``
+Shortest period, speed build        1,713 ps     ``synth`` (``SYNTH_GOAL=speed``)
 =================================== ============ =====================
 
-By the layout estimate the latest paths are the free-tracker count of the
-tracker pool, from its active map (depth 52, +21.8 ps), the S4 loop from the
-S5 record back to the S5 record (depth 35, +30.4 ps) and the response output
-from the descriptor lock of the response port (depth 30, +52.3 ps). All are
+By the layout estimate the latest path is the S4 loop from the S5 record back
+to the S5 record (depth 37, 0 ps). It is followed by the response output from
+the entry count of the request-in Error queue (depth 29, +63.0 ps). Both are
 within 100 ps of the clock and are the paths to watch at layout.
 
-No path fails at 2.78 ns. Built for speed, the design reaches 1.727 ns by the
+No path fails at 2.78 ns. The balanced build has spent the slack of the S4
+loop on area, and built for speed the design has 1,067 ps to spare by the
 layout estimate.
 
 Worst paths
@@ -126,57 +126,58 @@ start in another.
 ========= ================================================ ====== ========= =========
 Unit      Worst path, balanced netlist                     Depth  Balanced  Speed
 ========= ================================================ ====== ========= =========
-ingress   ``req_in_head`` to the Error queue of request    17     -34 ps    +883 ps
-          in
-dirarray  write-buffer lane probe, through the lane        29     +63 ps    +813 ps
-          match, to the event key of the array
-lookup    S5 record, through the S4 bypass and the         35     -143 ps   +686 ps
+ingress   ``req_in_head`` to the write pointer of the      16     -61.5 ps  +637.7 ps
+          Error queue of request in
+dirarray  state of a retry-queue entry in the tracker to   31     -14.4 ps  +727.0 ps
+          the free-record count of the write buffer
+lookup    S5 record, through the S4 bypass and the         37     -72.0 ps  +583.3 ps
           decision table, back to the S5 record
           (the S4 loop)
-tracker   LLC command of the follow-up logic to the        55     -119 ps   +843 ps
-          free-tracker count of the pool
-protocol  tracker active map, through the free-tracker     42     +98 ps    +755 ps
+tracker   read pointer of the response-in event queue to   31     -218.9 ps +587.5 ps
+          a tracker record (acknowledgement screening)
+protocol  tracker active map, through the free-tracker     43     +68.8 ps  +599.5 ps
           search, to the snoop queue
-evict     PACE register of the csr to the pending-block    37     -224 ps   +570 ps
-          map of the pacer
-csr       ``paddr``, through the write decode and the      45     -335 ps   +539 ps
+evict     new-recovery flag of the recovery hold in the    47     -396.7 ps +566.0 ps
+          tracker to the priority mask of the pacer's
+          arbiter
+csr       ``paddr``, through the write decode and the      37     -53.3 ps  +478.2 ps
           counter adder, to the error count
-outputs   descriptor lock of the response port, through    30     +265 ps   +672 ps
-          the header build, to ``rsp_out_flit``
+outputs   entry count of the LLC queue of the protocol     25     +312.9 ps +765.3 ps
+          to ``llc_req_data``
 ========= ================================================ ====== ========= =========
 
 The negative balanced figures are not misses. These paths are built as long
 chains to save area, because the layout estimate gives them time, and the
 ideal-clock timer loads their wide nets without the buffers that layout adds.
-The same units have 0.54 ns to 0.88 ns of margin by ideal clocks in the speed
+The same units have 0.48 ns to 0.73 ns of margin by ideal clocks in the speed
 build.
 
 The layout estimate lists the latest paths of each kind. In the balanced
 netlist these are the following.
 
-=============================================== ======================= ====== =========
-Start                                           End                     Depth  Slack
-=============================================== ======================= ====== =========
-tracker pool active map                         free-tracker count      52     +21.8 ps
-lookup S5 record                                lookup S5 record        35     +30.4 ps
-protocol response port descriptor lock          ``rsp_out_flit``        30     +52.3 ps
-``rst_n``                                       ``pready``              3      +278.2 ps
-``paddr``                                       csr error count         45     +326.3 ps
-``rst_n``                                       ``rsp_out_flit``        6      +420.8 ps
-=============================================== ======================= ====== =========
+==================================== ================================ ====== =========
+Start                                End                              Depth  Slack
+==================================== ================================ ====== =========
+lookup S5 record                     lookup S5 record                 37     0 ps
+request-in Error queue entry count   ``rsp_out_flit``                 29     +63.0 ps
+``rst_n``                            write-buffer free-record count   23     +148.1 ps
+``rst_n``                            way macro address                17     +198.1 ps
+``rst_n``                            ``rsp_out_flit``                 9      +209.1 ps
+==================================== ================================ ====== =========
 
-In the speed build the S4 loop sets the period: 0 ps at 1,727 ps, depth 43,
-from the S5 record through the bypass and the decision table back to the S5
-record. It is followed by the response output from the read pointer of the
-request-in Error queue (+54.0 ps, depth 19), the snoop output from the
-pacer's BackInv offer (+61.9 ps, depth 19), the csr event counters from
-``paddr`` (+215.2 ps, depth 36), and the ready outputs from the reset (+275.7
-ps to ``pready`` and more).
+In the speed build the S4 loop sets the period, with 0 ps at 1,713 ps and
+depth 42, from the S5 record through the bypass and the decision table back to
+the S5 record. It is followed by the snoop output from the descriptor lock of
+the snoop port (+50.3 ps, depth 22), the response output from the read pointer
+of the request-in Error queue (+53.7 ps, depth 18), the csr event counters
+from ``paddr`` (+178.5 ps, depth 34), and the outputs from the reset
+(+243.6 ps to ``irq`` and more).
 
-The worst hold path runs from the APB read-data register to ``prdata`` and
-meets by 16.2 ps with ideal clocks. Inside the dirarray the worst hold path is a
-single cell between two stage registers (+28.2 ps), so the write data of the
-way macros, whose hold time is 50 ps, meet by at least that much. Layout must
+The worst hold path runs from the interrupt register of the error log to
+``irq`` and meets by 15.6 ps with ideal clocks. Inside the dirarray the worst
+hold path runs from the S5 record through two cells into a pseudo-LRU macro
+(+26.2 ps), so every macro input of the array, the write data of the way
+macros included, meets its 50 ps hold time by at least that much. Layout must
 still balance the clock to the macros against the write-buffer registers, and
 the hold repair of layout covers what remains.
 
@@ -188,16 +189,16 @@ clock in the balanced netlist by the layout estimate, the ones that set the
 period of the speed build, and the ones that are negative by ideal clocks.
 Most cross a unit boundary, drive a port combinationally or fan out to macros
 across the die, which is where layout adds the most wire on a die of about
-710 um. Each fix keeps the stated latency unless the entry says otherwise.
+680 um. Each fix keeps the stated latency unless the entry says otherwise.
 
 #. S4 decision loop (lookup, protocol, evict). From the S5 record of the
    previous decision (``decided``, victim and lock ways) through the S4 bypass
    and patched compare, the classification, the decision table in
    ``bzd_proto_decide``, the tracker shortage test, the victim choice in
    ``bzd_evict``, the new-way choice and the pseudo-LRU touch encoder, back to
-   the S5 record. Its latest branch gives +30.4 ps at depth 35 by the layout
-   estimate in the balanced build, and it sets the period of the speed build
-   (0 ps at 1,727 ps, depth 43). The loop runs from lookup into protocol, back
+   the S5 record. It is the latest path of the balanced build by the layout
+   estimate (0 ps at depth 37), and it sets the period of the speed build (0
+   ps at 1,713 ps, depth 42). The loop runs from lookup into protocol, back
    into lookup, into evict and back into lookup. Fixes:
 
    * Evaluate the decision table in parallel on the S3 entries and on the
@@ -221,48 +222,52 @@ across the die, which is where layout adds the most wire on a die of about
    queue count or the paced BackInv offer of the evict pacer, through the
    round-robin grant, the descriptor select, the lowest-target search over the
    128-bit target map, the target encoder, the header build and the credit
-   test, to ``snp_out_flit``. In the speed build the branch from the pacer's
-   BackInv offer gives +61.9 ps at depth 19 by the layout estimate. In the
+   test, to ``snp_out_flit``. In the speed build the branch from the
+   descriptor lock gives +50.3 ps at depth 22 by the layout estimate. In the
    balanced build it is not among the latest paths. The output delay leaves
    75% of the cycle for this path. To fix it, keep the next target of the
-   granted descriptor registered
-   (one-hot and encoded), updated at each send from the remaining targets,
-   and register the port outputs. An output register adds one cycle to the
-   first snoop flit, which the spare cycle of the 8-cycle budget covers.
+   granted descriptor registered (one-hot and encoded), updated at each send
+   from the remaining targets, and register the port outputs. An output
+   register adds one cycle to the first snoop flit, which the spare cycle of
+   the 8-cycle budget covers.
 
 #. Response output port (protocol). From the port's descriptor lock and the
    ingress Error queue, through the round-robin choice among decisions,
-   follow-ups and Errors, to ``rsp_out_flit``. Balanced +52.3 ps at depth 30
-   by the layout estimate, from the descriptor lock, and +54.0 ps in the speed
-   build (depth 19, from the read pointer of the request-in Error queue). As
-   for the snoop port, arbitrate from registered non-empty flags and register
-   the port outputs.
+   follow-ups and Errors, to ``rsp_out_flit``. Balanced +63.0 ps at depth 29
+   by the layout estimate, from the entry count of the request-in Error
+   queue, and +53.7 ps in the speed build (depth 18, from the read pointer of
+   the same queue). As for the snoop port, arbitrate from registered
+   non-empty flags and register the port outputs.
 
 #. Write-buffer drain to the way macros (dirarray). From the registered
    drain pick of a bank, through the record select and the lane-to-way
-   select, to the write data of the 16 macros of that bank (15 cells). It is
-   not among the latest paths of the layout estimate in either build, but its
-   time goes mostly into the wires from the buffer to macros spread over the
-   die. If layout makes it critical, register the
-   selected record once per group of ways beside their macros. The macro then
-   writes one cycle after the record leaves the buffer, so its slot must stay
-   free of new captures, and selectable by the patch, for one cycle more.
+   select, to the write data of the 16 macros of that bank. It is not among
+   the latest paths of the layout estimate in either build, but its time goes
+   mostly into the wires from the buffer to macros spread over the die. If
+   layout makes it critical, register the selected record once per group of
+   ways beside their macros. The macro then writes one cycle after the record
+   leaves the buffer, so its slot must stay free of new captures, and
+   selectable by the patch, for one cycle more.
 
 #. Free-tracker search into the S5 payloads (tracker, lookup, evict,
    protocol). From the tracker active map through the search for the first two
    free trackers (``alloc_tid``), the eviction record of the lookup and the
    snoop message, to the pacer's pending-block map (decoded by tracker id) and
-   to the snoop queue. The count of free trackers, which the same active map
-   gives, is the latest path of the layout estimate in the balanced build
-   (+21.8 ps at depth 52). To fix it, register the next two free tracker ids
-   one cycle ahead, and
-   remove the ids that an allocation takes in the same cycle with a one-hot
-   mask, so S5 reads registers.
+   to the snoop queue. It is the worst path into the protocol by ideal clocks
+   in the balanced build (+68.8 ps at depth 43, to the snoop queue), and in
+   the speed build it is the worst path into the protocol (+599.5 ps) and
+   into the evict unit (+566.0 ps, to the pending-block map). The layout
+   estimate does not list it in either build. To fix it, register the next
+   two free tracker ids one cycle ahead, and remove the ids that an
+   allocation takes in the same cycle with a one-hot mask, so S5 reads
+   registers.
 
 #. Tracker follow-up and retire arbiters (tracker). From tracker state through
    the follow-up and retire request vectors into the 64-way round-robin
    arbiters, whose grant feeds a 64-bit subtraction for the next mask. The
-   BackInv pacer uses the same arbiter. To fix it, register the request
+   BackInv pacer uses the same arbiter, and the worst path of the balanced
+   netlist by ideal clocks ends in its priority mask, from the recovery hold
+   of the tracker (-396.7 ps at depth 47). To fix it, register the request
    vectors, and build the 64-way arbiter in ``bzd_arb_rr`` as eight groups of
    eight with a one-hot group select and a prefix-OR mask update. The change
    to ``bzd_arb_rr`` also shortens the 64-way arbiter of the BackInv pacer. A
@@ -272,36 +277,47 @@ across the die, which is where layout adds the most wire on a die of about
 #. APB writes into the counters and error log (csr). From ``paddr`` through the
    register decode, the clear select in front of the 32-bit add, the add of
    the arrivals and the saturation, to the error count and the event
-   counters. Balanced -335 ps by ideal clocks at depth 45, and +215.2 ps in
-   the speed build by the layout estimate (depth 36). To fix it, compute the
-   sum from the register alone and
-   apply the clear in the final select (the arrivals when cleared, else the
-   saturated sum), and decode ``paddr`` in the APB setup phase into a
-   registered one-hot select for the access phase.
+   counters. Balanced -53.3 ps by ideal clocks at depth 37, to the error
+   count, and +178.5 ps in the speed build by the layout estimate (depth 34,
+   to the event counters). The layout with the port timing model below met
+   the ``paddr`` paths by +265.94 ps at the slow corner, so the following fix
+   is not built. It computes the sum from the register alone and applies the
+   clear in the final select (the arrivals when cleared, else the saturated
+   sum), and decodes ``paddr`` in the APB setup phase into a registered
+   one-hot select for the access phase.
 
 #. Ready outputs from the inputs (ingress). ``req_in_ready`` and
    ``rsp_in_ready`` depend on the head marker and the opcode of the flit on
    offer, because a PutM or data head needs a free block buffer. These paths
    run from an input to an output, so they get only the half of the cycle
    that the two port delays leave, and the sender sees them in its own timing
-   as well. To fix it, drive each ready from registered state alone, for example by
-   accepting a head only while a block buffer is free, whatever its opcode.
+   as well. To fix it, drive each ready from registered state alone, for
+   example by accepting a head only while a block buffer is free, whatever
+   its opcode.
 
-The reset to ``pready`` and the other ready outputs (3 to 8 cells) also runs
-from an input to an output. It is kept combinational on purpose, since no port
-may accept a transfer in the first cycle of reset. Its worst is +278.2 ps in
-the balanced netlist and +275.7 ps in the speed build, both to ``pready``.
+The reset also runs from an input to outputs, straight to ``pready`` and
+through a few cells to the other ready outputs, the valid outputs and
+``irq``. It is kept combinational on purpose, so that no port accepts or
+offers a transfer and ``irq`` is low from the first cycle of reset. Its worst
+is +209.1 ps to ``rsp_out_flit`` (depth 9) in the balanced netlist and
++243.6 ps to ``irq`` (depth 4) in the speed build.
 
 The SECDED trees of the directory array, the tracker and retry-queue search,
 and acknowledgement screening from ``rsp_in`` to the ack accept need no work.
 The worst of them, acknowledgement screening from the response-in event queue
-into the tracker records, has +843 ps by ideal clocks in the speed build.
+into the tracker records, has -218.9 ps by ideal clocks in the balanced
+netlist, and no path into the tracker has less than +587.5 ps in the speed
+build. Two more paths are negative by ideal clocks in the balanced netlist and
+need no work either, from ``req_in_head`` into the request-in Error queue
+(-61.5 ps) and from the retry queue into the free-record count of the write
+buffer (-14.4 ps). The layout estimate lists neither, and their units have at
+least +637.7 ps and +727.0 ps in the speed build.
 
 Layout
 ------
 
 The slice is laid out at the layout size of ``rtl/sizes.mk`` rather than at
-full size, because the full design (457,212 cells) is past the 40,000 cells
+full size, because the full design (511,141 cells) is past the 40,000 cells
 beyond which a block is laid out at a reduced size. The 40,000 cells decide
 only that a reduced build is laid out. They are not a size that the reduced
 build must reach. The layout size reduces the four size macros of the package
@@ -323,12 +339,12 @@ the 64 ``fakeram7_256x256`` way macros are kept. At 128 sets a way bank holds
 every bank stays on its macro. The pseudo-LRU array (128 entries of 15 bits)
 becomes flip-flops.
 
-The layout size synthesizes to 168,852 cells. The four macros scale the
+The layout size synthesizes to 190,085 cells. The four macros scale the
 sharer vectors, the tracker pool, the retry queue and the rows of each way
 bank, but most of the cells belong to logic whose width does not depend on
 them: the request and response block buffers of ``bzd_ingress`` (16 blocks of
-512 bits, 33,505 cells), the 16-way datapath of ``bzd_dirarray`` (the S2 and
-S3 codewords, the SECDED trees and the write buffer, 70,301 cells) and the
+512 bits, 33,465 cells), the 16-way datapath of ``bzd_dirarray`` (the S2 and
+S3 codewords, the SECDED trees and the write buffer, 91,508 cells) and the
 egress queues. A trial synthesis of an earlier RTL at 8 cores, 8 trackers and
 4 retry entries (the package's floor for the last two) came to 164,068 cells,
 1% fewer than the same RTL at the layout size, so the layout size keeps 16
@@ -439,63 +455,77 @@ Layout results
 
 The figures below are from one ``make pnr BUILD=... JOBS=4`` call on the RTL of
 this release, with ``syn/pnr/config.mk`` and ``syn/pnr/bzd_pnr.sdc`` as they
-stand. The call took 47 minutes 14 seconds and exited 0, while the machine's
-8 cores were shared with other builds (a load average of about 12 to 17), a
-second layout among them.
+stand. The call exited 0 while the machine's 8 cores were shared with
+synthesis runs and a CI run (a load average of about 8 to 10).
 
 =================================== ============ ============================
 Figure                              Target       Measured
 =================================== ============ ============================
-Cells after synthesis                            168,852 (27,092 flip-flops)
+Cells after synthesis                            190,085 (29,007 flip-flops)
 Way macros (``fakeram7_256x256``)   64           64
-Standard cells after layout                      254,272
-Standard-cell area                               30,276 um2
+Standard cells after layout                      272,090
+Standard-cell area                               33,946.7 um2
 Macro area                                       178,752 um2
-Die                                              674.4 um by 674.4 um
-Utilization of the core                          46.5% of 449,232 um2
-Setup worst slack, slow corner (WC) 0 ps or more +192.01 ps, TNS 0
-Hold worst slack, slow corner (WC)  0 ps or more +46.13 ps, TNS 0
-Setup worst slack, fast corner (BC) 0 ps or more +888.63 ps, TNS 0
-Hold worst slack, fast corner (BC)  0 ps or more +15.00 ps, TNS 0
-Signal nets routed                  all          261,746 of 261,746
+Die                                              679.51 um by 679.51 um
+Utilization of the core                          46.6% of 456,099 um2
+Port clock, slow corner (WC)                     315.89 ps to 633.30 ps
+Port clock, fast corner (BC)                     200.23 ps to 377.82 ps
+Setup worst slack, slow corner (WC) 0 ps or more +265.94 ps, TNS 0
+Hold worst slack, slow corner (WC)  0 ps or more +43.14 ps, TNS 0
+Setup worst slack, fast corner (BC) 0 ps or more +840.06 ps, TNS 0
+Hold worst slack, fast corner (BC)  0 ps or more +17.31 ps, TNS 0
+Signal nets routed                  all          279,576 of 279,576
 Router DRC violations               0            0
-Routed netlist equal to the RTL     proved       proved (exit 0), 64 macros
-                                                 compared at their pins
-Run time, synthesis                              188 s
-Run time, layout                                 2,352 s
-Run time, equivalence                            287 s
+Routed netlist equal to the RTL     proved       proved (exit 0)
+Run time, synthesis                              99 s
+Run time, layout                                 1,297 s
+Run time, equivalence                            353 s
 =================================== ============ ============================
 
-The standard cells after layout count every cell but the fill and tap cells.
-Layout added 11,069 tie cells (one for each constant pin, most of them on the
-unused write-data bits of the way macros), 1,226 clock buffers and 33,735 hold
-buffers, and the rest of the growth is buffering and sizing for setup. Slack
-is timed on the parasitics that the router's extraction gives for the routed
-design. The worst setup path at the slow corner runs from ``paddr`` into the
-error count of the csr, and the worst hold path at the fast corner ends at a
-tag register of S3 in the dirarray. The clock tree reaches its registers and
-macros after 532 ps to 622 ps at the slow corner and 327 ps to 379 ps at the
-fast corner.
+The port clock rows are the first and last register clock arrivals of each
+corner. The standard cells after layout count every cell but the fill and tap
+cells. Layout added 11,068 tie cells, 1,954 clock buffers and 17,617 hold
+buffers, and the rest of the growth is buffers and inverters that the repair
+steps add for slew, load and setup.
+Slack is timed on the parasitics that the router's extraction gives for the
+routed design. The worst path of each check is the following.
 
-================================== ==========
-Layout stage                       Time
-================================== ==========
-Floorplan, macros and pins         2.5 min
-Global placement                   12 min
-Resizing and detailed placement    3.5 min
-Clock tree and its repair          7.5 min
-Global routing and repair          4.5 min
-Detailed routing                   3.5 min
-Fill, GDS merge and reports        3.5 min
-================================== ==========
+====== ====== ================================================== ===========
+Corner Check  Worst path                                         Slack
+====== ====== ================================================== ===========
+WC     setup  ``paddr``, through the register decode and the     +265.94 ps
+              counter adder, into an event counter of the csr
+WC     hold   S2 key register of the lookup, through one         +43.14 ps
+              inverter, to its S3 key register
+BC     setup  ``req_in_flit``, through the ready logic of        +840.06 ps
+              ingress, to ``req_in_ready``
+BC     hold   S4 register of the lookup, through one inverter,   +17.31 ps
+              to the S5 record
+====== ====== ================================================== ===========
 
-The first run of ``make pnr`` on this RTL, with a macro halo of 2 um and a
-core utilization of 50%, stopped in global routing with congestion. About
-3,500 nets had to cross a channel beside two way macros of one way that
-offered 2,800 tracks, and 2.5% of the die was over its routing capacity. The
-halo of 8 um and the utilization of 45% in ``config.mk`` leave wider channels
-between the macros. A trial beside the run above, with a utilization of 40%, a
-placement density of 0.50 and a halo of 4 um given on the command line, routed
-with no violation as well, met timing at both corners (+208.45 ps setup and
-+16.81 ps hold as the worst) on a die of 715.1 um, and was proved equal to the
-RTL. The settings of the run above were kept.
+The fast-corner setup path counts its output delay from the clock pin of a way
+macro, which is the earliest pin of that corner at 200.23 ps.
+
+Two earlier layouts with the same port timing model passed as well, one on
+the RTL with a write buffer of 10 records and the earlier APB sampling, and
+one with the 16-record buffer and the earlier APB sampling. In the first, the
+worst setup path at the slow corner ran from ``paddr`` into the csr event
+counters with +348.24 ps.
+
+The flow's stage log gives the following times for the layout above. They add
+up to 1,206 s of the 1,297 s of layout.
+
+==================================== ==========
+Layout stage                         Time
+==================================== ==========
+Netlist, floorplan, macros and pins  82 s
+Global placement                     179 s
+Resizing and detailed placement      61 s
+Clock tree and its repair            192 s
+Global routing and repair            145 s
+Detailed routing                     181 s
+Fill, GDS merge and reports          366 s
+==================================== ==========
+
+The macro halo is 8 um because at 2 um global routing overfilled the channels
+between neighbouring way macros.
