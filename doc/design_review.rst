@@ -834,8 +834,8 @@ earlier than every branch of the tree that it stood for, to the first and last
 register clock arrival of each corner (see the timing notes, section
 "Layout"). A planned change of the register block, decoding ``paddr`` in the
 APB setup phase, was reviewed as well but not built, because the layout with
-the corrected port timing had no failing path (the ``paddr`` path to the error
-count met by +348.24 ps at the slow corner). Both changes were reviewed from
+the corrected port timing had no failing path (the ``paddr`` path into an
+event counter met by +348.24 ps at the slow corner). Both changes were reviewed from
 the documents alone, like the plan.
 
 .. list-table::

@@ -123,7 +123,7 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | compression, block-only mode, same trace | some | 16,384 | `make test-top_compress` |
 | line and branch coverage of the RTL | 90% each | 99.8% of lines, 99.1% of branches (doc/coverage.rst) | `make coverage` |
 | longest acknowledgement delay in any test | 511 cycles (specification) | 448 cycles | `make test` |
-| clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, setup slack 0 ps by the layout estimate, hold +15.3 ps at the fast corner | `make synth` |
+| clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, setup slack 0 ps by the layout estimate, hold +15.6 ps at the fast corner | `make synth` |
 | size | | 511,141 cells, 248,961 um2, 78,821 flip-flops, 64 + 2 macros | `make synth` |
 | shortest period, speed build | | 1,713 ps by the layout estimate | `make synth SYNTH_GOAL=speed` |
 | size of the layout build (16 cores, 8 trackers, 128 sets, 8 retry entries) | | 190,085 cells, 202,716 um2, 29,007 flip-flops, 64 macros, setup slack +1 ps by the layout estimate | `make pnr` (`pnr-synth`) |
