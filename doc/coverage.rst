@@ -97,23 +97,23 @@ Unit      Lines             Line %  Branches          Branch %
 ========  ================  ======  ================  ========
 lib       41 of 41          100.0   22 of 22          100.0
 dirarray  232 of 232        100.0   74 of 74          100.0
-lookup    529 of 529        100.0   209 of 210        99.5
+lookup    529 of 529        100.0   210 of 210        100.0
 tracker   282 of 282        100.0   140 of 140        100.0
 ingress   194 of 198        98.0    94 of 97          96.9
 protocol  205 of 205        100.0   115 of 115        100.0
 evict     204 of 204        100.0   61 of 62          98.4
-csr       167 of 167        100.0   88 of 90          97.8
-total     1,854 of 1,858    99.8    803 of 810        99.1
+csr       178 of 178        100.0   96 of 98          98.0
+total     1,865 of 1,869    99.8    812 of 818        99.3
 ========  ================  ======  ================  ========
 
 These figures come from the coverage stage of a clean ``.ci/run``. The lines
 that no run of the list reaches are three lines of the message framer
 (``bzd_ingress_framer.sv``, lines 148 to 150) and the turn bit of the error-log
 merge in ``bzd_ingress.sv`` (line 167), which flips only when request in and
-response in log a rejected message in the same cycle. The seven branches that
+response in log a rejected message in the same cycle. The six branches that
 no run takes are in the same framer lines and line 165, the merge (line 166),
-``bzd_csr.sv`` (line 230), ``bzd_csr_errlog.sv`` (line 117),
-``bzd_evict_pacer.sv`` (line 73) and ``bzd_lookup_decide.sv`` (line 270).
+``bzd_csr.sv`` (line 251), ``bzd_csr_errlog.sv`` (line 117) and
+``bzd_evict_pacer.sv`` (line 73).
 
 The packages, the interfaces, ``bzd_tracker`` and ``bzd_top`` hold only
 declarations and wiring, so they have no points.
@@ -126,21 +126,21 @@ reported 31 cover points of their own and reached all of them.
 ================================================  =====  ====================
 Cover point                                       Count  Required
 ================================================  =====  ====================
-demotion                                          1,301  yes
-fold                                              27     yes
-region eviction                                   5,601  yes
-CompAck first                                     289    yes
-stale Put                                         392    yes
-second sharer while its region is the victim      1,633  yes
-PutM crossing a BackInv                           120    yes
-PutM or PutE crossing a forward                   157    yes
-merge target locked                               26     yes
-fold 1 to 4 cycles before a lookup of the block   3      no
-fold of a block left in EM by Invs                27     yes
-demotion with the owner's Put in flight           132    yes
-Upgrade crossing an Inv                           125    yes
-two cores alternating stores in one region        902    yes
-every way of a set locked                         8,801  yes
+demotion                                          1,375  yes
+fold                                              37     yes
+region eviction                                   5,746  yes
+CompAck first                                     325    yes
+stale Put                                         394    yes
+second sharer while its region is the victim      1,726  yes
+PutM crossing a BackInv                           104    yes
+PutM or PutE crossing a forward                   179    yes
+merge target locked                               28     yes
+fold 1 to 4 cycles before a lookup of the block   7      no
+fold of a block left in EM by Invs                37     yes
+demotion with the owner's Put in flight           158    yes
+Upgrade crossing an Inv                           170    yes
+two cores alternating stores in one region        897    yes
+every way of a set locked                         9,479  yes
 full 16-block region victim                       0      no, ``top_races16``
                                                          checks it directly
 ================================================  =====  ====================

@@ -125,21 +125,23 @@ Stage times
 ^^^^^^^^^^^
 
 A clean ``.ci/run`` (a fresh clone, an empty home folder and an empty
-compiler cache, on 8 cores) took 1,256 seconds, of which ``make ci`` took
-1,255. Its stage table was:
+compiler cache, on 8 cores, with a layout sharing the machine for its first
+14 minutes) took 1,630 seconds, of which ``make ci`` took 1,621. Its stage
+table was:
 
 ============  ======  =====  =====  =======
 Stage         Result  Start  End    Seconds
 ============  ======  =====  =====  =======
-lint          PASS    0      53     53
-elab          PASS    0      4      4
-test          PASS    0      984    984
-coverage      PASS    0      604    604
-formal-ci     PASS    0      1,255  1,255
-mutants-ci    PASS    984    1,148  164
+lint          PASS    1      88     87
+elab          PASS    1      8      7
+test          PASS    1      1,455  1,454
+coverage      PASS    1      787    786
+formal-ci     PASS    1      1,621  1,620
+mutants-ci    PASS    1,455  1,550  95
 ============  ======  =====  =====  =======
 
-``make test`` gave 132 passed and 0 failed, ``formal-ci`` passed every proof
+``make test`` gave 142 passed and 0 failed, with the two runs of
+``top_throughput_bank`` failing as its listed known issue, ``formal-ci`` passed every proof
 and caught every planted fault with three runs at a time, and ``mutants-ci``
 killed all 30 rows, each on the first simulator seed of its test. The proofs
 now set the length of the run. The same CI with the stages one after another

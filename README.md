@@ -116,12 +116,12 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | throughput, occupancy 96 cycles | 64 / 96 = 0.6667 | 0.6667 | `make test-top_throughput` |
 | throughput, occupancy 128 cycles | 64 / 128 = 0.5000 | 0.5000 | `make test-top_throughput` |
 | throughput, occupancy 192 cycles | 64 / 192 = 0.3333 | 0.3333 | `make test-top_throughput` |
-| throughput, sets drawn at random, occupancy about 30 and 58 cycles | 1 request per cycle | RANDOM30 and RANDOM58 (12,800 requests each) | `make test-top_throughput` |
+| throughput, sets drawn at random, occupancy about 30 and 58 cycles | 1 request per cycle | 1.0000 at occupancy 30.0 and 58.0 (11,776 requests in 11,776 cycles, from streams of 12,800) | `make test-top_throughput` |
 | throughput, every set in one array bank | 1 request per cycle | 0.5000, known issue | `make test-top_throughput_bank` |
-| storm, worst request completion | 4,000 cycles with acks within 200 | 585 cycles (one set), 539 cycles (one bank, retry queue full), PACE 8 | `make test-top_storm` |
+| storm, worst request completion | 4,000 cycles with acks within 200 | 531 cycles (one set), 524 cycles (one bank, retry queue full), PACE 8 | `make test-top_storm` |
 | compression, region size 8, 32,768 private blocks | no directory-induced invalidation | 0 | `make test-top_compress` |
 | compression, block-only mode, same trace | some | 16,384 | `make test-top_compress` |
-| line and branch coverage of the RTL | 90% each | 99.8% of lines, 99.1% of branches (doc/coverage.rst) | `make coverage` |
+| line and branch coverage of the RTL | 90% each | 99.8% of lines, 99.3% of branches (doc/coverage.rst) | `make coverage` |
 | longest acknowledgement delay in any test | 511 cycles (specification) | 448 cycles | `make test` |
 | clock, ASAP7 slow corner | 360 MHz (2.78 ns) | met, setup slack 0 ps by the layout estimate, hold +15.6 ps at the fast corner | `make synth` |
 | size | | 511,141 cells, 248,961 um2, 78,821 flip-flops, 64 + 2 macros | `make synth` |
@@ -136,7 +136,7 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | layout at the layout size, run time | | synthesis 99 s, layout 1,297 s, equivalence 353 s (29 min 9 s) in one call on 8 shared cores | `make pnr` |
 | routed netlist equal to the RTL of its size | proved | proved (exit 0) in 353 s | `make pnr` |
 | no two trackers hold one block, each acknowledgement count reaches zero once | proved | proved by k-induction at the proof size; bounded at full size (13 and 12 cycles) | `make formal-ci` |
-| clean `.ci/run` on 8 cores | 30 minutes | 20 min 56 s (lint, elab, test, coverage, proofs and mutants) | `.ci/run` |
+| clean `.ci/run` on 8 cores | 30 minutes | 27 min 10 s (lint, elab, test, coverage, proofs and mutants), a layout sharing the machine for its first 14 minutes | `.ci/run` |
 | long random regression, 50 seeds each | passes | 487 of 500 runs passed; the 13 failures, all `top_ecc_random`, were a fault of the reference model, which is fixed, and `top_ecc_random` then passed on all 50 seeds (doc/verification.rst) | `make regress` |
 | synthesized netlist, one top-level test | passes | top_directed passes under the simulator, equal to the RTL at every port | `make gls` |
 | synthesized netlist from X, control outputs after reset | known | 0 or 1 in every cycle of 800 after reset, four-state simulator run | `make gls` |
