@@ -911,4 +911,17 @@ the documents alone, like the plan.
      - Not modelled. No skew between tiles is specified. Listed in the timing
        notes and the README.
      - none
+   * - D8
+     - Found by a test of APB sequencing, not by the review. The register
+       block sampled its read data and response in the setup phase and reset
+       them. A transfer whose setup phase fell in reset, or whose access phase
+       waited through it, read 0, missed PSLVERR at an unmapped offset, and
+       let a MODE write through during the reset walk, which the mode checker
+       stopped.
+     - major
+     - The read data and response are sampled in every cycle in which no
+       access completes, reset cycles included, with each register's reset
+       value in reset, and take no reset. The interface specification,
+       section "Reset", states the outcome.
+     - ``top_apb_reset`` (failed before the fix), ``top_apb``
 
