@@ -137,7 +137,7 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | routed netlist equal to the RTL of its size | proved | proved (exit 0) in 353 s | `make pnr` |
 | no two trackers hold one block, each acknowledgement count reaches zero once | proved | proved by k-induction at the proof size; bounded at full size (13 and 12 cycles) | `make formal-ci` |
 | clean `.ci/run` on 8 cores | 30 minutes | 27 min 10 s (lint, elab, test, coverage, proofs and mutants), a layout sharing the machine for its first 14 minutes | `.ci/run` |
-| long random regression, 50 seeds each | passes | 487 of 500 runs passed; the 13 failures, all `top_ecc_random`, were a fault of the reference model, which is fixed, and `top_ecc_random` then passed on all 50 seeds (doc/verification.rst) | `make regress` |
+| long random regression, 50 seeds each | passes | 500 of 500 runs passed in 1,572 s; longest acknowledgement delay 420 cycles, 432 with screening (doc/verification.rst) | `make regress` |
 | synthesized netlist, one top-level test | passes | top_directed passes under the simulator, equal to the RTL at every port | `make gls` |
 | synthesized netlist from X, control outputs after reset | known | 0 or 1 in every cycle of 800 after reset, four-state simulator run | `make gls` |
 
@@ -222,9 +222,6 @@ the full results, and tools/README.rst names the tools that run each step.
   and directed tests offer held answers up to about 450 cycles late. The
   harness relies on the slice's measured figures, not its shares
   (doc/verification.rst, "Acknowledgement budget").
-- Since the reference model's fix and the LLC bank's stall bound in the
-  harness, only `top_ecc_random` of the long regression has been run again
-  (50 of 50 passed). The other nine tests ran on the harness before them.
 - The harness answers requests that a new mapping sends to another home from a
   stand-in home that serves them from memory, so coherence at other homes is
   not modelled.
