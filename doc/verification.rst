@@ -1036,8 +1036,14 @@ top_apb         Passes. Seed 1 drives 6,893 transfers, of which 6,432 have one
                 legal answer, and seed 2 drives 7,247, of which 6,790 have one.
                 ``irq`` is checked in about 43,000 cycles per seed. Every write
                 to an unmapped offset ends with PSLVERR.
-top_apb_reset   Passes. Seeds 1 to 20 also passed under Verilator, among them
-                15 reads whose setup phase fell in a reset of one cycle.
+top_apb_reset   Passes. Seeds 1 to 20 of the list without ID, PARAMS, STATUS
+                and MODE also passed under Verilator, among them 15 reads
+                whose setup phase fell in a reset of one cycle, and seeds 1
+                to 12 of the full list. A STATUS read over a reset is checked
+                only within the two-cycle window of the harness, which covers
+                the busy state before the reset, so a register block that read
+                the idle bit as 0 there still passed seeds 1 and 12 (tried on a
+                copy).
 =============== ===============================================================
 
 Compression test

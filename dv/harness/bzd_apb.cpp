@@ -1406,6 +1406,10 @@ bool across_resets(uint64_t seed) {
       {true, 0x0FC, 0xFFFFFFFFu},
       {false, 0x0FC, 0},
       {false, BZD_IRQ_EN_OFFSET, 0},
+      {false, BZD_ID_OFFSET, 0},
+      {false, BZD_PARAMS_OFFSET, 0},
+      {false, BZD_STATUS_OFFSET, 0},
+      {false, BZD_MODE_OFFSET, 0},
       {true, BZD_MODE_OFFSET, BZD_MODE_RESET},
   };
   for (bool hold_access : {false, true}) {
