@@ -869,8 +869,8 @@ the documents alone, like the plan.
    * - D3
      - Holds remain at 16 records. A run of 16 lookups in one bank holds
        request in for a cycle, and a shorter run can after other runs have
-       left records waiting. A cycle model of random banks gave about one held
-       cycle per million lookups.
+       left records waiting. Cycle models of random banks gave one or two held
+       cycles per million lookups.
      - minor
      - Accepted and stated in the interface specification, section
        "Performance". The pass line allows one lost cycle per window.

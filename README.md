@@ -182,7 +182,7 @@ the full results, and tools/README.rst names the tools that run each step.
 - Traffic spread over the banks runs at one request per cycle, but a run of 16
   consecutive lookups in one bank holds request in for a cycle, and shorter
   runs can after other runs have left writes waiting. A cycle model of sets
-  drawn at random gave about one lost cycle per million lookups. The random-set
+  drawn at random gave one or two lost cycles per million lookups. The random-set
   streams of `top_throughput` (12,800 requests each) lost none.
 - The layout times each port from the first or last clock arrival of this
   tile's own tree at each corner. Skew between the clock roots of two tiles is
