@@ -874,8 +874,7 @@ bool Env::write_mode(const Mode& next) {
   uint32_t value = mode_value(next);
   bool walk = !reset_walk_done();
   bool accepted = write_reg(BZD_MODE_OFFSET, value);
-  bool expected = model.mode_write(cycle_, next, walk);
-  if (expected) mode_write_cycle_ = cycle_;
+  bool expected = apply_mode_write(next, walk);
   if (accepted != expected) {
     fail(std::string("MODE write of ") + hex(value) + (accepted ? " accepted" : " refused with PSLVERR") +
          ", the specification " + (expected ? "accepts it" : "refuses it"));
