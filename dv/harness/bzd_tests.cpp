@@ -984,7 +984,7 @@ constexpr uint64_t kAcceptToRetire = 2;
 // Requests in a window are a whole number of tracker pools, since a fixed occupancy issues them in bursts
 constexpr size_t kPoolRequests = 64;
 
-enum class SetChoice { All, OneBank, StrideOfFour, Random };
+enum class SetChoice { All, OneBank, StrideOfFour, Random, BankRuns };
 
 struct SweepPoint {
   const char* name;
@@ -997,7 +997,12 @@ struct SweepPoint {
 
   // Ceiling of the target below the requirement's one request per cycle
   double ceiling = 1.0;
+
+  // Lookups in bank 0 before each single lookup in bank 1, 2 or 3, for runs in bank 0
+  int run = 0;
 };
+
+constexpr int kArrayBanks = 4;
 
 // Regions of one set that a stream may hold, one way short of the set so that nothing is evicted
 constexpr int kStreamRegionsPerSet = kWays - 1;
@@ -1005,6 +1010,18 @@ constexpr int kStreamRegionsPerSet = kWays - 1;
 // Requests of a random-set stream. A cycle lost now and then, as after a long run of requests to one bank, must
 // show in the window of nearly every seed.
 constexpr int kRandomSetRequests = 12800;
+
+// Share of the lookups that a stream of fixed shape puts in its busiest bank
+double intended_share(const SweepPoint& point) {
+  switch (point.sets) {
+    case SetChoice::OneBank:
+      return 1.0;
+    case SetChoice::BankRuns:
+      return static_cast<double>(point.run) / static_cast<double>(point.run + 1);
+    default:
+      return 1.0 / kArrayBanks;
+  }
+}
 
 bool throughput_point(uint64_t seed, const SweepPoint& point) {
   Knobs knobs = directed_knobs();
@@ -1023,12 +1040,27 @@ bool throughput_point(uint64_t seed, const SweepPoint& point) {
                   (point.sets == SetChoice::StrideOfFour && set % 4 == 0);
     if (wanted) sets.push_back(set);
   }
-  int requests = std::min(point.requests, static_cast<int>(sets.size()) * kStreamRegionsPerSet);
+  int requests = point.requests;
+  if (point.sets != SetChoice::BankRuns) {
+    requests = std::min(requests, static_cast<int>(sets.size()) * kStreamRegionsPerSet);
+  }
+
+  // Sets of each bank in order, for runs in bank 0
+  std::array<std::vector<int>, kArrayBanks> bank_sets;
+  for (int set = 0; set < kSets; ++set) bank_sets[static_cast<size_t>(bank_of(set))].push_back(set);
 
   // Draw random sets from a generator of their own, so that the stream depends on the seed alone
   std::mt19937_64 draws(seed * 0x9E3779B97F4A7C15ull + static_cast<uint64_t>(point.compack_delay));
   std::vector<int> regions(kSets, 0);
   auto next_set = [&](int issued) {
+    if (point.sets == SetChoice::BankRuns) {
+      int group = issued / (point.run + 1);
+      int place = issued % (point.run + 1);
+      bool in_run = place < point.run;
+      const auto& order = bank_sets[static_cast<size_t>(in_run ? 0 : 1 + group % 3)];
+      size_t index = static_cast<size_t>(in_run ? group * point.run + place : group / 3);
+      return order[index % order.size()];
+    }
     if (point.sets != SetChoice::Random) return sets[static_cast<size_t>(issued) % sets.size()];
     int set;
     do {
@@ -1041,6 +1073,7 @@ bool throughput_point(uint64_t seed, const SweepPoint& point) {
   std::vector<std::pair<uint64_t, Addr>> decisions;
   std::map<Addr, uint64_t> retired;
   std::map<Addr, int> set_of;
+  std::vector<int> issue_sets;
   env.decision_hook = [&](const Decision& d) {
     if (!d.parked && is_request(d.opcode)) decisions.push_back({env.cycle(), d.addr});
   };
@@ -1055,6 +1088,11 @@ bool throughput_point(uint64_t seed, const SweepPoint& point) {
       if (env.mesh.request_port.size() >= 8) break;
       int set = next_set(issued);
       int& count = regions[static_cast<size_t>(set)];
+      if (count >= kStreamRegionsPerSet) {
+        env.fail("set " + std::to_string(set) + " would take more than " + std::to_string(kStreamRegionsPerSet) +
+                 " regions of the stream");
+        break;
+      }
       Addr a = env.address(set, static_cast<uint32_t>(0x1000 + count), 0);
       bool load = point.loads_only || issued % 2 == 0;
       bool ok = load ? env.caches[core]->load(a, 1) : env.caches[core]->store(a, 1);
@@ -1065,6 +1103,7 @@ bool throughput_point(uint64_t seed, const SweepPoint& point) {
       core = (core + 1) % kCores;
       ++count;
       set_of[a] = set;
+      issue_sets.push_back(set);
       ++issued;
     }
     env.step();
@@ -1103,15 +1142,17 @@ bool throughput_point(uint64_t seed, const SweepPoint& point) {
   double target = std::min(point.ceiling, 64.0 / std::max(occupancy, 1.0));
   double pass_line = target - 1.0 / static_cast<double>(window);
 
-  // Longest run of decisions in one bank, and gaps between decisions in the window
+  // Longest run of decisions in one bank, lookups of each bank, and gaps between decisions in the window
   size_t longest_run = 0;
   size_t run = 0;
   int run_bank = -1;
   size_t gaps = 0;
   uint64_t first_gap = 0;
+  std::array<size_t, kArrayBanks> bank_lookups{};
   for (size_t index = first; index <= last; ++index) {
     auto it = set_of.find(decisions[index].second);
     int bank = it == set_of.end() ? -1 : bank_of(it->second);
+    if (index > first && bank >= 0) ++bank_lookups[static_cast<size_t>(bank)];
     run = bank >= 0 && bank == run_bank ? run + 1 : 1;
     run_bank = bank;
     longest_run = std::max(longest_run, run);
@@ -1125,7 +1166,20 @@ bool throughput_point(uint64_t seed, const SweepPoint& point) {
               " (%zu requests over %llu cycles)\n",
               point.name, point.compack_delay, occupancy, rate, target, pass_line, last - first,
               static_cast<unsigned long long>(window));
-  std::printf("   longest one-bank run %zu requests, %zu gaps between decisions", longest_run, gaps);
+  // Share of the busiest bank over the requests the rate counts. A random stream is held to its own draw.
+  size_t counted = last - first;
+  size_t busiest = static_cast<size_t>(
+      std::max_element(bank_lookups.begin(), bank_lookups.end()) - bank_lookups.begin());
+  double share = static_cast<double>(bank_lookups[busiest]) / static_cast<double>(counted);
+  double intended = intended_share(point);
+  if (point.sets == SetChoice::Random && issue_sets.size() > last) {
+    std::array<size_t, kArrayBanks> drawn{};
+    for (size_t index = first + 1; index <= last; ++index) ++drawn[static_cast<size_t>(bank_of(issue_sets[index]))];
+    intended = static_cast<double>(*std::max_element(drawn.begin(), drawn.end())) / static_cast<double>(counted);
+  }
+
+  std::printf("   longest one-bank run %zu requests, bank %zu share %.4f (intended %.4f), %zu gaps between decisions",
+              longest_run, busiest, share, intended, gaps);
   if (gaps) std::printf(", first after the decision at cycle %llu", static_cast<unsigned long long>(first_gap));
   std::printf("\n");
   const char* ports[5] = {"request in", "snoop out", "response out", "LLC request", "response in"};
@@ -1137,6 +1191,14 @@ bool throughput_point(uint64_t seed, const SweepPoint& point) {
   if (env.model.cover(COV_BLOCK_EVICT_S) || env.model.cover(COV_BLOCK_EVICT_EM) || env.model.cover(COV_REGION_EVICT) ||
       env.model.cover(COV_FORWARD)) {
     env.fail("the stream was not conflict-free: it evicted or forwarded");
+  }
+
+  // Allow one request either way, the resolution of a share over the window
+  double expected_lookups = intended * static_cast<double>(counted);
+  double busiest_lookups = static_cast<double>(bank_lookups[busiest]);
+  if (busiest_lookups > expected_lookups + 1.0 || busiest_lookups + 1.0 < expected_lookups) {
+    env.fail(std::string(point.name) + ": busiest bank took " + std::to_string(share) +
+             " of the window's lookups, not " + std::to_string(intended));
   }
   if (rate < pass_line) {
     env.fail(std::string(point.name) + ": throughput " + std::to_string(rate) + " below the pass line " +
@@ -1157,15 +1219,27 @@ bool throughput(uint64_t seed) {
       {"random sets, about 30", 7, SetChoice::Random, kRandomSetRequests, true},
       {"random sets, about 58", 35, SetChoice::Random, kRandomSetRequests, true},
       {"one-bank stream", 11, SetChoice::OneBank, 4000, false, 0.5},
+      {"bank 0 share 1/2", 7, SetChoice::BankRuns, 4000, true, 1.0, 1},
+      {"bank 0 share 2/3", 7, SetChoice::BankRuns, 4000, true, 0.75, 2},
   };
   bool ok = true;
   for (const auto& point : points) ok &= throughput_point(seed, point);
   return ok;
 }
 
-// One-bank stream held to the requirement's rate
+// Streams with most of their lookups in bank 0, held to the requirement's rate
 bool throughput_bank(uint64_t seed) {
-  return throughput_point(seed, {"one-bank stream", 11, SetChoice::OneBank});
+  static const SweepPoint points[] = {
+      {"bank 0 share 2/3", 7, SetChoice::BankRuns, 4000, true, 1.0, 2},
+      {"bank 0 share 3/4", 7, SetChoice::BankRuns, 4000, true, 1.0, 3},
+      {"bank 0 share 8/9", 7, SetChoice::BankRuns, 4000, true, 1.0, 8},
+      {"one-bank stream", 11, SetChoice::OneBank},
+  };
+
+  // Run every point, so that each rate is printed after a failure
+  bool ok = true;
+  for (const auto& point : points) ok &= throughput_point(seed, point);
+  return ok;
 }
 
 // Test list
