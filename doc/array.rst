@@ -159,30 +159,32 @@ zero, and the issue hold of the lookup pipeline guarantees this, because it
 reserves one slot for every lookup in flight and one for the lookup it issues.
 
 The depth follows from that hold. At one lookup per cycle the hold needs five
-free slots, so request in is held only while more than 11 records are
-buffered. A record stays for at least one cycle after its capture, and longer
-when S1 reads its bank or an older record of its bank drains first. Traffic
-spread over the banks leaves few records waiting, so it is rarely held.
+free slots, so request in is held once more than 11 records are buffered. A
+record stays for at least one cycle after its capture, and longer while S1
+reads its bank or older records of its bank drain first. Records accumulate
+in a bank only while it receives more lookups than it has cycles without a
+read, and the records of every bank count against the same slots. The interface
+specification, section "Performance", states the resulting hold as the
+backlogs of the banks, and the rate of traffic that keeps more than half of
+its lookups in one bank.
 
-Consecutive lookups in one bank are what fill the buffer, because the bank
-cannot drain while they read it. Each record is captured four cycles after its
-read, so in the cycle after a run of ``n`` such lookups (``n`` of 5 or more),
-``n - 4`` records of the bank are waiting. The count stays there for five
-cycles, while the last four records of the run are captured and the bank
-drains one per cycle. With no record of that bank buffered when the run starts
-and the lookups around it in other banks, a run of up to 15 lookups is never
-held. A run of 16 holds request in for one cycle, 16 cycles after the first
-lookup of the run, and every further lookup of the run adds one held cycle.
-Lookups of the bank between lookups of other banks also stop its drain, so a
-mixed stream can be held after a shorter run.
+Consecutive lookups in one bank fill the buffer, because the bank cannot drain
+while they read it. Each record is captured four cycles after its read, so in
+the cycle after a run of ``n`` such lookups (``n`` of 5 or more), ``n - 4``
+records of the bank are waiting and four more lookups of the bank are in
+flight. The count stays there for five cycles, while the last four records of
+the run are captured and the bank drains one per cycle. With no other records
+waiting, the lookup that follows the run therefore needs ``n + 1`` of the 16
+slots. Lookups of a bank between lookups of other banks also stop its drain,
+so a mixed stream can reach the same count with shorter runs.
 
 A stream whose sets all fall in one bank drains only in the cycles between its
-reads, so once it has filled the buffer it runs at half a lookup per cycle
-whatever the depth. Each issue then has two lookups in flight and needs three
-free slots, and the one in S5 is captured in the issue cycle while the read
-stops the drain, so the stream brings the buffer down to two free slots. In
-the lookup testbench a stream of 48 such lookups runs at 0.60 lookups per
-cycle.
+reads, and once it has filled the buffer this sets its rate, whatever the
+depth. Each issue then has two lookups in flight and needs three free slots.
+The one in S5 is captured in the issue cycle while the read stops the drain,
+so the stream brings the buffer down to two free slots. In the lookup
+testbench a stream of 48 such lookups runs at 0.60 lookups per cycle, because
+the first 16 issue back to back into the empty buffer.
 
 Note that at least two slots are always free, so the buffer never holds more
 than 14 records. Free slots fall only by captures, one per cycle, so going from

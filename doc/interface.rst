@@ -854,16 +854,24 @@ Lookup                           5 cycles, from issue (S1) to decision (S5)
 Request to first outbound flit   at most 8 cycles from the cycle request in accepts a
                                  one-flit request that meets no hold to the cycle its
                                  first message is valid on a free port
-Throughput                       min(1, 64 / occupancy) requests per cycle for
-                                 conflict-free traffic (requests that meet on no block
-                                 or region while in flight and cause no eviction), so
-                                 one per cycle up to an average occupancy of 64 cycles
-One-bank throughput              half a lookup per cycle for a stream whose sets all
-                                 fall in one array bank, because each lookup reads and
-                                 writes its bank and a way bank is a single-port macro.
-                                 A run of 16 consecutive lookups in one bank holds
-                                 request in for a cycle, and a shorter run can do so
-                                 after other runs have left writes waiting.
+Throughput                       min(1, 64 / occupancy, 1 / (2 f)) requests per cycle
+                                 for conflict-free traffic (requests that meet on no
+                                 block or region while in flight and cause no
+                                 eviction), where f is the share of its lookups that
+                                 fall in the busiest array bank. One request per cycle
+                                 therefore needs both an average occupancy of at most
+                                 64 cycles and f of at most 1/2. A stream whose sets
+                                 all fall in one bank (f = 1) runs at half a request
+                                 per cycle.
+Array bank rate                  every lookup takes two cycles of its bank, one for the
+                                 read at S1 and one for the drain of its write record,
+                                 because a way bank is a single-port macro that takes
+                                 one read or one write per cycle
+Write-buffer hold                S1 issues nothing in a cycle in which the backlogs of
+                                 the four banks add up to 16 or more. The buffer
+                                 absorbs every stretch of traffic in which they add up
+                                 to 15 or less. The 16 write slots are shared, so the
+                                 backlogs of all banks count together.
 Array bank of a set              the XOR of the five 2-bit pairs of the set index
 Storm                            every accepted request completes within 4,000 cycles
                                  when acknowledgements return within 200
@@ -883,6 +891,26 @@ when no earlier message or Write of earlier data is still queued at response in
 and no other tracker retires in that cycle. Otherwise the tracker retires
 later, since one tracker retires per cycle.
 
+The backlog of a bank in a cycle is the number of lookups in that bank that
+have issued into S1 and whose write records are not yet in its macros. A bank
+drains one record in every cycle in which S1 does not read it, whether S1
+issues to another bank or issues nothing, but a record reaches the buffer only
+at the end of S5, four cycles after its read. You can therefore find the
+backlog from the issue cycles alone. It is the largest excess, over every
+stretch of consecutive cycles that ends in the previous cycle, of the lookups
+issued to the bank in the stretch over the cycles of the stretch, from its
+sixth on, in which S1 does not read that bank. For example, when the other
+banks have no backlog, 15 consecutive lookups in a bank without one are
+absorbed, and 16 hold S1 in the cycle after the 16th. Runs of 15 in bank 0,
+then in bank 1, then in bank 2 are absorbed as well, because each bank drains
+while the next one is read.
+
+These rules count every lookup as writing ways of its set that no buffered
+record holds, as a lookup does whose entries no recent decision wrote. A record
+that rewrites every way of a buffered record of its set takes that record's
+place in the buffer, so its lookup costs the bank only its read (back-to-back
+extensions of one region entry, for example).
+
 The throughput of a run is measured over a window that starts at the 500th
 decided request and spans a whole number of 64-request groups, ending at or
 before the 500th-from-last decided request. It is the number of requests in
@@ -891,8 +919,16 @@ groups are used because at a fixed occupancy above 64 cycles the requests
 issue in bursts of 64, and a window cut inside a burst would misstate the
 rate. The occupancy is the mean over the same requests of (cycle of the
 tracker's retirement minus cycle of the request's issue into S1). The counting
-resolution is one request over the window's cycles, so the pass line is
-min(1, 64 / occupancy) minus 1 / window cycles.
+resolution is one request over the window's cycles, and f is the share of the
+window's lookups in the busiest bank. For f of at most 1/2, the pass line is
+min(1, 64 / occupancy) minus 1 / window cycles, with the window's cycles in
+which the backlogs add up to 16 or more left out of the count. When the
+stream keeps f above 1/2 throughout the window (a repeating pattern of banks,
+for example), every cycle of the window goes to a read or a drain of the
+busiest bank, and that bank's backlog can differ by up to 15 between the two
+ends of the window. A window of N requests then spans at most 2 f N + 15
+cycles, so the pass line is N / (2 f N + 15), or the occupancy line if that is
+lower.
 
 Request in is served in arrival order. A GetS, GetM or Upgrade waits at request
 in while every tracker is in use or promised to a request already accepted, and

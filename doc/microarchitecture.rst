@@ -141,10 +141,11 @@ The five rules of the architecture are implemented as follows.
    to the same set takes those entries for the ways they wrote and recomputes
    the compare results of those ways. A corrected way that either decision
    wrote is not written back by the younger lookup. The S4 loop covers
-   back-to-back lookups to one set, but a sustained stream to one set runs at
-   the one-bank rate of the budgets, since every lookup also writes that bank. Fold candidates are found at S3 on the
-   entries patched with the older of the two decisions. At S4 a candidate is
-   dropped only when the younger decision replaced or emptied its target.
+   back-to-back lookups to one set. A sustained stream to one set still uses
+   one array bank, so its rate follows the bank rule of the interface
+   specification, section "Performance". Fold candidates are found at S3 on
+   the entries patched with the older of the two decisions. At S4 a candidate
+   is dropped only when the younger decision replaced or emptied its target.
 3. Lock broadcast. Every allocation and park at S5 is compared with the
    lookups in S2 to S4 (block equal, or region equal for region locks and for
    parks). A match marks the younger lookup as a conflict that waits on the new
