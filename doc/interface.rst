@@ -854,24 +854,22 @@ Lookup                           5 cycles, from issue (S1) to decision (S5)
 Request to first outbound flit   at most 8 cycles from the cycle request in accepts a
                                  one-flit request that meets no hold to the cycle its
                                  first message is valid on a free port
-Throughput                       min(1, 64 / occupancy, 1 / (2 f)) requests per cycle
-                                 for conflict-free traffic (requests that meet on no
-                                 block or region while in flight and cause no
-                                 eviction), where f is the share of its lookups that
-                                 fall in the busiest array bank. One request per cycle
-                                 therefore needs both an average occupancy of at most
-                                 64 cycles and f of at most 1/2. A stream whose sets
-                                 all fall in one bank (f = 1) runs at half a request
-                                 per cycle.
+Throughput                       min(1, 64 / occupancy) requests per cycle for
+                                 conflict-free traffic (requests that meet on no block
+                                 or region while in flight and cause no eviction),
+                                 less the cycles of the write-buffer hold. Traffic
+                                 that keeps a share f above 1/2 of its lookups in one
+                                 array bank is held often enough to run at
+                                 min(1 / (2 f), 64 / occupancy), which is half a
+                                 request per cycle when every set falls in one bank.
 Array bank rate                  every lookup takes two cycles of its bank, one for the
                                  read at S1 and one for the drain of its write record,
                                  because a way bank is a single-port macro that takes
                                  one read or one write per cycle
 Write-buffer hold                S1 issues nothing in a cycle in which the backlogs of
-                                 the four banks add up to 16 or more. The buffer
-                                 absorbs every stretch of traffic in which they add up
-                                 to 15 or less. The 16 write slots are shared, so the
-                                 backlogs of all banks count together.
+                                 the four banks, defined below, add up to 16 or more.
+                                 The 16 write slots are shared, so the backlogs of all
+                                 banks count together.
 Array bank of a set              the XOR of the five 2-bit pairs of the set index
 Storm                            every accepted request completes within 4,000 cycles
                                  when acknowledgements return within 200
@@ -905,6 +903,12 @@ absorbed, and 16 hold S1 in the cycle after the 16th. Runs of 15 in bank 0,
 then in bank 1, then in bank 2 are absorbed as well, because each bank drains
 while the next one is read.
 
+In terms of the order of banks alone, S1 is never held while, over every
+stretch of consecutive lookups, no bank takes more than 11 lookups more than
+the other three banks together. A stretch in which one bank takes 12 to 15
+more can be held, depending on the banks of the lookups just before and after
+it, and a stretch in which it takes 16 or more is held at least once.
+
 These rules count every lookup as writing ways of its set that no buffered
 record holds, as a lookup does whose entries no recent decision wrote. A record
 that rewrites every way of a buffered record of its set takes that record's
@@ -919,16 +923,12 @@ groups are used because at a fixed occupancy above 64 cycles the requests
 issue in bursts of 64, and a window cut inside a burst would misstate the
 rate. The occupancy is the mean over the same requests of (cycle of the
 tracker's retirement minus cycle of the request's issue into S1). The counting
-resolution is one request over the window's cycles, and f is the share of the
-window's lookups in the busiest bank. For f of at most 1/2, the pass line is
-min(1, 64 / occupancy) minus 1 / window cycles, with the window's cycles in
-which the backlogs add up to 16 or more left out of the count. When the
-stream keeps f above 1/2 throughout the window (a repeating pattern of banks,
-for example), every cycle of the window goes to a read or a drain of the
-busiest bank, and that bank's backlog can differ by up to 15 between the two
-ends of the window. A window of N requests then spans at most 2 f N + 15
-cycles, so the pass line is N / (2 f N + 15), or the occupancy line if that is
-lower.
+resolution is one request over the window's cycles, so the pass line is the
+rate that the rules above give, less 1 / window cycles. That rate is
+min(1, 64 / occupancy) for a stream in which no bank leads the others by more
+than 11 lookups over any stretch, and min(1 / (2 f), 64 / occupancy) for a
+stream that repeats one pattern of banks with a share f above 1/2 of its
+lookups in the busiest bank.
 
 Request in is served in arrival order. A GetS, GetM or Upgrade waits at request
 in while every tracker is in use or promised to a request already accepted, and
