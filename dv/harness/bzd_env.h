@@ -332,8 +332,9 @@ void print_slice_measures();
 // ERR_INFO bits outside its fields, which read 0
 constexpr uint32_t kErrInfoZeroBits = 0xFFE0000Cu;
 
-// Cycles without a decision of a set before bits of the set may be flipped. A bank drains a record in every cycle in
-// which no lookup reads it, so even a stream into the same bank leaves none of the set's records buffered by then.
+// Cycles without a decision of a set before bits of the set may be flipped. The set's write records have drained by
+// then while every lookup of its bank writes a record, but a long run of lookups that write nothing still reads the
+// bank and can keep a record waiting longer.
 constexpr uint64_t kInjectQuietCycles = 32;
 
 // Codewords of one directory entry, as "Storage layout" of the array notes places them in a macro word
