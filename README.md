@@ -40,8 +40,9 @@ This is release 1.0 of the slice.
 - Demotion of a private region block when a second sharer arrives, and lazy fold
   of an EM block entry into its owner's region entry on eviction, judged on the
   entries patched with the two previous decisions to the set.
-- A five-stage lookup pipeline at one lookup per cycle, with write-buffer patch,
-  two-decision bypass, lock broadcast, victim collision and issue hold.
+- A five-stage lookup pipeline that issues at most one lookup per cycle, with
+  write-buffer patch, two-decision bypass, lock broadcast, victim collision and
+  issue hold.
 - 64 transaction trackers credited at issue, with block and region locks,
   generation-screened acknowledgements, an age-ordered 32-entry retry queue, and
   owner acknowledgements accepted only after their BackInv has left.
@@ -117,7 +118,9 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | throughput, occupancy 128 cycles | 64 / 128 = 0.5000 | 0.5000 | `make test-top_throughput` |
 | throughput, occupancy 192 cycles | 64 / 192 = 0.3333 | 0.3333 | `make test-top_throughput` |
 | throughput, sets drawn at random, occupancy about 30 and 58 cycles | 1 request per cycle | 1.0000 at occupancy 30.0 and 58.0 (11,776 requests in 11,776 cycles, from streams of 12,800) | `make test-top_throughput` |
-| throughput, every set in one array bank | 1 request per cycle | 0.5000, known issue | `make test-top_throughput_bank` |
+| throughput, half the lookups in one array bank, occupancy 30 cycles | 1 request per cycle | 1.0000 | `make test-top_throughput` |
+| throughput, two thirds of the lookups in one array bank, occupancy 30 cycles | 1 request per cycle | 0.7499, known issue | `make test-top_throughput_bank` |
+| throughput, every set in one array bank, occupancy 34 cycles | 1 request per cycle | 0.5000, known issue | `make test-top_throughput_bank` |
 | storm, worst request completion | 4,000 cycles with acks within 200 | 531 cycles (one set), 524 cycles (one bank, retry queue full), PACE 8 | `make test-top_storm` |
 | compression, region size 8, 32,768 private blocks | no directory-induced invalidation | 0 | `make test-top_compress` |
 | compression, block-only mode, same trace | some | 16,384 | `make test-top_compress` |
@@ -174,23 +177,35 @@ the full results, and tools/README.rst names the tools that run each step.
 
 ## Known issues
 
-- A stream of conflict-free requests whose sets all fall in one array bank
-  runs at 0.5000 requests per cycle, against the requirement's one request per
-  cycle. Each lookup reads its bank in all 16 ways and writes it later, and a
-  way bank is a single-port macro that takes one read or one write per cycle.
-  `top_throughput_bank` fails on it and is listed in `dv/known_issues.txt`.
-- Traffic spread over the banks runs at one request per cycle, but a run of 16
-  consecutive lookups in one bank holds request in for a cycle, and shorter
-  runs can after other runs have left writes waiting. A cycle model of sets
-  drawn at random gave one or two lost cycles per million lookups. The random-set
-  streams of `top_throughput` (12,800 requests each) lost none.
+- Conflict-free traffic that keeps more than half of its lookups in one array
+  bank misses the requirement's one request per cycle. With a share f above
+  one half in the busiest bank it runs at 1/(2f) requests per cycle, and
+  traffic with half its lookups in one bank can still lose cycles when, over a
+  stretch, one bank takes more than 11 lookups more than the other three
+  together. `make test-top_throughput_bank` measured 0.7499 with two thirds of
+  the lookups in bank 0, 0.6667 with three quarters, 0.5625 with eight ninths
+  and 0.5000 with every set in bank 0, and `make test-top_throughput` measured
+  1.0000 with half of them in bank 0. Each way bank is a single-port macro.
+  Every lookup reads its bank at S1 and writes it later through the shared
+  write buffer, and reads come first, so each lookup takes two cycles of its
+  bank. No change within the architecture brings a one-bank stream to one
+  request per cycle (doc/design_review.rst, "Bank share of conflict-free
+  traffic"). The interface specification, section "Performance", gives the
+  rule, and `top_throughput_bank` is listed in `dv/known_issues.txt`.
 - The layout times each port from the first or last clock arrival of this
   tile's own tree at each corner. Skew between the clock roots of two tiles is
   not modelled (doc/timing.rst, "Layout").
 - The harness injects an ECC error into a set after 32 cycles without a
-  decision to it, on the assumption that the set's writes have left the write
-  buffer. At 16 records a write can wait up to 29 cycles, so the margin is 3
-  cycles.
+  decision to it (48 in random injection), on the assumption that the set's
+  records have left the write buffer by then. A record waits at most 29 cycles
+  only while every lookup writes. Lookups that write nothing (parked or
+  re-parked lookups, and Puts or hits that change nothing) read their bank
+  without taking a write slot, so a run of them stops that bank's drain for
+  as long as it lasts, and a record can then wait longer than the harness
+  does. This was found by reading the RTL and was not measured. No test is
+  known to meet such a run before an injection, and an overrun would show as a
+  test failure, not as a false pass, because the buffered record would
+  overwrite the flip.
 - A Put waits behind a GetS, GetM or Upgrade that request in holds for a
   tracker credit, so its first flit can come later than 8 cycles while every
   tracker is in use (design review C7).
