@@ -1,12 +1,14 @@
 Lookup pipeline
 ===============
 
-``bzd_lookup`` decides one request per cycle in five stages and never stalls
-once a lookup has issued. A lookup reads its set at S1 and writes it after S5,
-so up to four older decisions to the same set can still be on their way to the
-array while it runs. The bypasses and holds below close that gap. They are the
-scheme of the Hazards section of the microarchitecture notes, and this page
-describes how it is built.
+``bzd_lookup`` decides requests in five stages, issues at most one lookup per
+cycle and never stalls once a lookup has issued. The rate that the array banks
+allow is given in the interface specification, section "Performance". A lookup
+reads its set at S1 and writes it after S5, so up to four older decisions to
+the same set can still be on their way to the array while it runs. The
+bypasses and holds below close that gap. They are the scheme of the Hazards
+section of the microarchitecture notes, and this page describes how it is
+built.
 
 Stages
 ------

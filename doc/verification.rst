@@ -712,12 +712,15 @@ top_directed           1          same-set gaps of 1 to 4 for extension then Put
                                   stale-generation acks (R6)
 top_perf               1          lookup and first-flit latency on free ports and  passes
                                   beside writebacks (R8)
-top_throughput         1 2        throughput sweep at occupancy 32, 60, 64, 96,    fails
+top_throughput         1 2        throughput sweep at occupancy 32, 60, 64, 96,    passes
                                   128 and 192 with per-port use (R8, R9, R16),
                                   sets drawn at random at occupancy 30 and 58,
-                                  and the one-bank stream at half rate (R10)
-top_throughput_bank    1          the one-bank stream held to one request per      fails
-                                  cycle
+                                  the one-bank stream at half rate (R10), and
+                                  half and two thirds of the lookups in bank 0
+                                  at the specification's rate (D9)
+top_throughput_bank    1          two thirds, three quarters, eight ninths and     fails, listed
+                                  all of the lookups in bank 0, each held to one
+                                  request per cycle (D9)
 top_modes              1 2        register sequence: MODE write in the first       passes     
                                   cycle after reset (R14), reset values, region
                                   sizes above 16 and writes during the drain and
@@ -1103,8 +1106,10 @@ Key         two bits of each key copy         way invalidated, uncontained,
 
 Bits of a set are flipped only while no request of that set is accepted and
 undecided and no decision of the set has been made for 32 cycles (48 in the
-random test). Every write record of the set has then left the write buffer,
-so no buffered record can overwrite the flip or hide it behind its patch. The
+random test). The wait assumes that every write record of the set has left
+the write buffer by then, so that no buffered record can overwrite the flip or
+hide it behind its patch. That holds while every lookup writes, and the
+README, section "Known issues", gives the case in which it may not. The
 harness fails a run that injects at any other time. Blocks that the model
 reports as uncontained (``RefModel::uncontained_blocks()``) are exempt from
 the invariants and the data checks from then on, including the cache models'
@@ -1443,12 +1448,15 @@ tracker retires two cycles after response in accepts its last acknowledgement
 or its CompAck. Its occupancy is the difference. The throughput of a run
 counts the requests in a window of whole 64-request groups from the 500th
 decided request and divides them by the cycles between the decisions at its
-ends, and the occupancy is the mean over the same requests.
-The target is ``min(1, 64 / occupancy)``, and the pass line is the target
-less one request over the window's cycles, the counting resolution. The cache
-models' CompAck delay sets the occupancy of each point. Request in is offered
-a header in every cycle from the cores in turn, the LLC bank is always ready
-and answers after a fixed 8 cycles, and credits return after 1 cycle.
+ends, and the occupancy is the mean over the same requests. In
+``top_throughput`` the target is the rate that the interface specification,
+section "Performance", gives for the stream (``min(1, 64 / occupancy)`` for
+the sweep). The pass line is the target less one request over the window's
+cycles, the counting resolution.
+The cache models' CompAck delay sets the occupancy of each point. Request in
+is offered a header in every cycle from the cores in turn, the LLC bank is
+always ready and answers after a fixed 8 cycles, and credits return after 1
+cycle.
 
 The sweep sends conflict-free GetS and GetM in turn with LLC hits to the sets
 in order, so the four array banks take turns. Two points of ``top_throughput``
@@ -1462,10 +1470,23 @@ bank of a set is given in the directory array notes, section "Storage
 layout") and the gaps between decisions in its window. Neither random-set
 point loses a cycle in its window of 11,776 requests on seeds 1 and 2.
 
-A stream whose sets all fall in bank 0 runs twice. In ``top_throughput`` it is
-held to half a request per cycle, the one-bank rate of the array budget. In
-``top_throughput_bank`` it is held to the requirement's target, which it
-misses today, so that test is a known issue.
+The bank-share streams send 4,000 GetS, each for block 0 of a new region, in
+runs of ``n`` lookups in bank 0, each run followed by one lookup in bank 1, 2
+or 3 in turn, so that bank 0 takes a share ``n / (n + 1)`` of the lookups. The
+one-bank stream sends GetS and GetM in turn to the sets of bank 0. In
+``top_throughput`` the stream with half of its lookups in bank 0 is held to one
+request per cycle, the stream with two thirds to ``1 / (2 f)``, 0.75, and the
+one-bank stream to half a request per cycle. ``top_throughput_bank`` holds the
+streams with two thirds, three quarters and eight ninths of their lookups in
+bank 0, and the one-bank stream, to the requirement's one request per cycle.
+It runs every stream even after one has failed, so that each rate is printed.
+The streams miss that target today, so the test is a known issue.
+
+Every point whose sets follow a fixed order, all but the two random-set
+points, counts the lookups of its busiest bank in the window and fails when
+they differ from the share of its shape by more than one request. A stream
+that drifted from its intended shape therefore cannot pass at a rate meant for
+another share.
 
 =============================================== =============== ===============
 Item                                            Required        Measured
@@ -1474,8 +1495,7 @@ request in to decision                          6 cycles        5 cycles
 request to first flit, snoop out                8 cycles        6 cycles
 request to first flit, response out             8 cycles        6 cycles
 request to first flit, LLC request              8 cycles        6 cycles
-first LLC command beside writebacks, free       8 cycles        6 cycles
-port cycles only
+first LLC command beside writebacks (free port) 8 cycles        6 cycles
 throughput at occupancy 32.0                    0.9997          1.0000
 throughput at occupancy 60.0                    0.9997          1.0000
 throughput at occupancy 64.0                    0.9997          1.0000
@@ -1485,7 +1505,12 @@ throughput at occupancy 192.0                   0.3332          0.3333
 stride of four sets, occupancy 34.0             0.9996          1.0000
 random sets, occupancy 30.0                     0.9999          1.0000
 random sets, occupancy 58.0                     0.9999          1.0000
+bank 0 share 1/2, occupancy 30.0                0.9997          1.0000
+bank 0 share 2/3, occupancy 30.0                0.7497          0.7499
 one-bank stream, occupancy 34.0                 0.4998          0.5000
+bank 0 share 2/3 against the requirement        0.9997          0.7499
+bank 0 share 3/4 against the requirement        0.9998          0.6667
+bank 0 share 8/9 against the requirement        0.9998          0.5625
 one-bank stream against the requirement         0.9998          0.5000
 longest acknowledgement delay, any test         511 cycles      448 cycles
 =============================================== =============== ===============
