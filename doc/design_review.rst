@@ -496,7 +496,8 @@ buffer"). The change was reviewed from the documents alone, like the plan.
      - minor
      - The microarchitecture notes, the pipeline notes, the SECDED notes and
        the protocol model notes now describe the shared buffer. A sustained
-       stream to one set is held to the one-bank budget.
+       stream to one set uses one bank and follows the rule of the interface
+       specification, section "Performance".
      - Document change only
 
 Recovery of uncorrectable entries
@@ -863,17 +864,19 @@ the documents alone, like the plan.
      - The directory array notes name ``WB_DEPTH`` in the injection rule and
        give the figures for 16 records (at most 14 buffered, 0.60 lookups per
        cycle in the testbench's one-bank stream). The harness injects after
-       32 cycles without a decision to the set, and a record can wait up to
-       29 cycles at 16 records, so that margin is now 3 cycles.
+       32 cycles without a decision to the set (48 in the random test). A
+       record waits up to 29 cycles at 16 records while every lookup writes,
+       which leaves 3 cycles. D11 gives the case in which it waits longer.
      - ``top_ecc``, ``top_ecc_random``, ``lookup_unit``
    * - D3
      - Holds remain at 16 records. A run of 16 lookups in one bank holds
        request in for a cycle, and a shorter run can after other runs have
-       left records waiting. Cycle models of random banks gave one or two held
-       cycles per million lookups.
+       left records waiting.
      - minor
-     - Accepted and stated in the interface specification, section
-       "Performance". The pass line allows one lost cycle per window.
+     - Accepted. The interface specification, section "Performance", gives
+       the hold by the backlogs of the banks. Traffic that keeps more than
+       half of its lookups in one bank loses far more than these cycles (D9
+       below). The random-set streams lost no cycle in their windows.
      - ``top_throughput`` (random sets at occupancies of about 30 and 58,
        12,800 requests each)
    * - D4
@@ -883,7 +886,8 @@ the documents alone, like the plan.
        request per cycle of any conflict-free traffic.
      - major
      - None in this design. The rate is stated in the interface
-       specification and listed as a known issue.
+       specification and listed as a known issue. D9 extends the finding to
+       every share above one half.
      - ``top_throughput_bank`` (known issue), ``top_throughput`` (half rate)
    * - D5
      - Setup-phase decode of APB: an access phase held through a reset would
@@ -925,3 +929,70 @@ the documents alone, like the plan.
        section "Reset", states the outcome.
      - ``top_apb_reset`` (failed before the fix), ``top_apb``
 
+Bank share of conflict-free traffic
+-----------------------------------
+
+Streams of conflict-free GetS with LLC hits were run with more of their
+lookups in one array bank than in the others, and the write-buffer hold was
+worked through for them from the RTL. The RTL is unchanged. The interface
+specification, section "Performance", now states the hold and the rate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D9
+     - A stream with two thirds of its lookups in bank 0 (runs of two in bank
+       0, each followed by one lookup in bank 1, 2 or 3 in turn) ran at 0.75
+       requests per cycle. Every share above one half misses the
+       requirement's one request per cycle, while the documents listed only
+       the stream whose sets all fall in one bank.
+     - major
+     - None within the architecture. A way bank is a single-port macro, every
+       lookup reads its bank at S1 and writes it later through the shared
+       write buffer, and reads come first. At one lookup per cycle a one-bank
+       stream reads its bank in every cycle, so the bank is never written.
+       Draining several records of a bank in one cycle, one per way macro,
+       together with a choice of invalid way spread over the ways, was
+       analysed and not built. It breaks the architecture's rule that a miss
+       allocates the first invalid way, it needs a write row of its own for
+       every way macro of a bank, it still leaves a one-bank stream below one
+       request per cycle, and it does not help a stream whose writes fall in
+       one way of the busy bank. The interface specification states the rate
+       of such traffic, and the README lists it as a known issue.
+     - ``top_throughput`` (half and two thirds of the lookups in bank 0, and
+       the one-bank stream), ``top_throughput_bank`` (two thirds, three
+       quarters, eight ninths and all of them in bank 0 against the
+       requirement, known issue)
+   * - D10
+     - The directory array notes said that a run of up to 15 lookups in one
+       bank is never held, and the README said that traffic spread over the
+       banks runs at one request per cycle, as the interface specification
+       gave for all conflict-free traffic up to an occupancy of 64 cycles. A
+       run of 15 lookups in bank 0 amid round-robin traffic is held for two
+       cycles, and traffic with half of its lookups in bank 0, in alternating
+       runs of 32 in bank 0 and 32 in the other banks, runs at 0.79 requests
+       per cycle.
+     - minor
+     - Documents only. The interface specification gives the hold by the
+       backlogs of the banks and states that S1 is never held while no bank
+       leads the others by more than 11 lookups over any stretch.
+     - ``top_throughput_hold``
+   * - D11
+     - The harness flips bits of a set after 32 cycles without a decision to
+       it (48 in the random test), on the assumption that every record of the
+       set has left the write buffer. That holds only while every lookup
+       writes. Lookups that write nothing (parked and re-parked lookups, and
+       Puts or hits that change nothing) read their bank without taking a
+       write slot, so a run of them stops the bank's drain for as long as it
+       lasts.
+     - minor
+     - None. Listed in the README known issues. A record still buffered at
+       the injection would overwrite the flip, so the test would fail rather
+       than pass.
+     - none
