@@ -862,10 +862,11 @@ Throughput                       min(1, 64 / occupancy) requests per cycle for
                                  array bank is held often enough to run at
                                  min(1 / (2 f), 64 / occupancy), which is half a
                                  request per cycle when every set falls in one bank.
-Array bank rate                  every lookup takes two cycles of its bank, one for the
-                                 read at S1 and one for the drain of its write record,
-                                 because a way bank is a single-port macro that takes
-                                 one read or one write per cycle
+Array bank rate                  every lookup that writes a new record takes two
+                                 cycles of its bank, one for the read at S1 and one for
+                                 the drain of the record, because a way bank is a
+                                 single-port macro that takes one read or one write
+                                 per cycle
 Write-buffer hold                S1 issues nothing in a cycle in which the backlogs of
                                  the four banks, defined below, add up to 16 or more.
                                  The 16 write slots are shared, so the backlogs of all
