@@ -11,7 +11,7 @@
 #include <string>
 
 #include "bzd_answers.h"
-#include "bzd_bank_probe.h"
+#include "bzd_bank_hold.h"
 #include "bzd_cover.h"
 #include "bzd_ecc.h"
 #include "bzd_env.h"
@@ -1260,7 +1260,7 @@ std::vector<TestCase> tests() {
   for (const auto& test : register_tests()) list.push_back({test.name, test.run});
   for (const auto& test : ecc_tests()) list.push_back({test.name, test.run});
   for (const auto& test : answer_tests()) list.push_back({test.name, test.run});
-  for (const auto& test : bank_probe_tests()) list.push_back({test.name, test.run});
+  for (const auto& test : bank_hold_tests()) list.push_back({test.name, test.run});
   return list;
 }
 

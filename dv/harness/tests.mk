@@ -4,7 +4,7 @@ TOP_HARNESS_CPP := dv/model/bzd_ref_model.cpp dv/harness/bzd_env.cpp dv/harness/
   dv/harness/bzd_tests.cpp dv/harness/bzd_races.cpp dv/harness/bzd_ackdelay.cpp dv/harness/bzd_cover.cpp \
   dv/harness/bzd_murphi.cpp dv/harness/bzd_modes.cpp dv/harness/bzd_reset_tests.cpp dv/harness/bzd_compress.cpp \
   dv/harness/bzd_reg_cases.cpp dv/harness/bzd_ecc.cpp dv/harness/bzd_answers.cpp dv/harness/bzd_apb.cpp \
-  dv/harness/bzd_bank_probe.cpp
+  dv/harness/bzd_bank_hold.cpp
 TOP_HARNESS_SOURCES := -f rtl/bzd_sim.f -f rtl/bzd.f -f rtl/bzd_chk.f dv/harness/bzd_trace_mon.sv \
   dv/harness/bzd_slice_mon.sv
 
@@ -38,7 +38,7 @@ TOP_SHARED_TESTS := top_directed top_perf top_throughput top_throughput_bank top
   top_races16 top_storm top_folds top_early_invack top_murphi top_murphi_reset_mode top_reset top_compress \
   top_registers top_apb top_apb_reset
 TOP_SHARED_TESTS += top_errors top_ecc top_ecc_recovery top_ecc_random $(TOP_MODE_SUITES)
-TOP_SHARED_TESTS += top_bank_probe
+TOP_SHARED_TESTS += top_throughput_hold
 TESTS += $(TOP_SHARED_TESTS)
 
 top_directed_ARGS := +test=directed
@@ -82,8 +82,9 @@ top_apb_SEEDS := 1 2
 top_apb_reset_ARGS := +test=apb_reset
 top_apb_reset_SEEDS := 1 2
 
-# Streams that load one array bank more than the others, held cycles and rate against the bank rule
-top_bank_probe_ARGS := +test=bank_probe
+# Streams that load one array bank more than the others, held cycle by cycle against the write-buffer hold
+top_throughput_hold_ARGS := +test=throughput_hold
+top_throughput_hold_SEEDS := 1 2
 
 # Error injection into the directory array: corrected errors, lost keys and bodies, and random traffic
 top_ecc_ARGS := +test=ecc

@@ -1,4 +1,4 @@
-// Array bank probe streams
+// Write-buffer hold streams
 
 #pragma once
 
@@ -8,6 +8,6 @@
 
 namespace bzd {
 
-std::vector<RaceTest> bank_probe_tests();
+std::vector<RaceTest> bank_hold_tests();
 
 }  // namespace bzd
