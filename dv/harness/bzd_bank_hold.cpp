@@ -30,17 +30,11 @@ constexpr int kHeldLead = 16;
 // A record reaches the write buffer at the end of S5, so a stretch drains from its sixth cycle, five after its first
 constexpr size_t kDrainDelay = 5;
 
-// Window and occupancy of the throughput measurement
-constexpr size_t kWindowMargin = 500;
-constexpr size_t kPoolRequests = 64;
-constexpr uint64_t kIssueToDecision = 4;
-constexpr uint64_t kAcceptToRetire = 2;
+// Trackers, which bound the rate at high occupancy
 constexpr double kTrackers = 64.0;
 
 // Regions of one set that a stream may use, one way short of the set so that nothing is evicted
 constexpr int kRegionsPerSet = kWays - 1;
-
-int bank_of(int set) { return (set ^ (set >> 2) ^ (set >> 4) ^ (set >> 6) ^ (set >> 8)) & 3; }
 
 // Backlog of one bank, the largest excess over every stretch that ends in the previous cycle of the bank's lookups
 // in the stretch over the cycles of the stretch, from its sixth on, in which S1 does not read the bank. The bank

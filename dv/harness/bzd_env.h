@@ -337,6 +337,21 @@ constexpr uint32_t kErrInfoZeroBits = 0xFFE0000Cu;
 // bank and can keep a record waiting longer.
 constexpr uint64_t kInjectQuietCycles = 32;
 
+// Array bank of a set, the XOR of the five 2-bit pairs of the set index
+inline int bank_of(int set) { return (set ^ (set >> 2) ^ (set >> 4) ^ (set >> 6) ^ (set >> 8)) & 3; }
+
+// Requests decided at each end of a throughput run that lie outside its window
+constexpr size_t kWindowMargin = 500;
+
+// Cycles from a request's issue into S1 to its decision at S5
+constexpr uint64_t kIssueToDecision = 4;
+
+// Cycles from the acceptance of a tracker's last message on response in to its retirement
+constexpr uint64_t kAcceptToRetire = 2;
+
+// Requests in a window are a whole number of tracker pools, since a fixed occupancy issues them in bursts
+constexpr size_t kPoolRequests = 64;
+
 // Codewords of one directory entry, as "Storage layout" of the array notes places them in a macro word
 enum class ArrayWord { KeyA, KeyB, Body };
 

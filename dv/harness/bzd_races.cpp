@@ -827,8 +827,6 @@ bool locked_set(uint64_t seed) {
 // The storm: all cores stream private regions into one set, or into sets of one bank with a hot block that fills
 // the retry queue, while two cores alternate stores inside one region
 
-int bank_of(int set) { return (set ^ (set >> 2) ^ (set >> 4) ^ (set >> 6) ^ (set >> 8)) & 3; }
-
 bool storm(uint64_t seed, bool one_bank) {
   const char* name = one_bank ? "storm_bank" : "storm_set";
   Knobs knobs;

@@ -768,8 +768,6 @@ bool same_block(uint64_t seed, int gap, bool from_region) {
 
 // R3: many requests behind one block, up to a full retry queue, plus traffic on the same bank
 
-int bank_of(int set) { return (set ^ (set >> 2) ^ (set >> 4) ^ (set >> 6) ^ (set >> 8)) & 3; }
-
 bool hot_block(uint64_t seed, int requesters, bool bank_traffic) {
   Knobs knobs = directed_knobs();
   knobs.mesh_base = 2;
@@ -972,18 +970,6 @@ bool latency(uint64_t seed) {
 }
 
 // Throughput of conflict-free GetS and GetM with LLC hits
-
-// Requests decided at each end of a throughput run that lie outside its window
-constexpr size_t kWindowMargin = 500;
-
-// Cycles from a request's issue into S1 to its decision at S5
-constexpr uint64_t kIssueToDecision = 4;
-
-// Cycles from the acceptance of a tracker's last message on response in to its retirement
-constexpr uint64_t kAcceptToRetire = 2;
-
-// Requests in a window are a whole number of tracker pools, since a fixed occupancy issues them in bursts
-constexpr size_t kPoolRequests = 64;
 
 enum class SetChoice { All, OneBank, StrideOfFour, Random, BankRuns };
 
