@@ -721,6 +721,9 @@ top_throughput         1 2        throughput sweep at occupancy 32, 60, 64, 96, 
 top_throughput_bank    1          two thirds, three quarters, eight ninths and     fails, listed
                                   all of the lookups in bank 0, each held to one
                                   request per cycle (D9)
+top_throughput_hold    1 2        18 stream shapes that load one bank more than    passes
+                                  the others, each held cycle by cycle to the
+                                  write-buffer hold of the specification (D10)
 top_modes              1 2        register sequence: MODE write in the first       passes     
                                   cycle after reset (R14), reset values, region
                                   sizes above 16 and writes during the drain and
@@ -1487,6 +1490,24 @@ points, counts the lookups of its busiest bank in the window and fails when
 they differ from the share of its shape by more than one request. A stream
 that drifted from its intended shape therefore cannot pass at a rate meant for
 another share.
+
+``top_throughput_hold`` checks the write-buffer hold of the interface
+specification, section "Performance", lookup by lookup. It drives 18 streams
+of 4,000 GetS with LLC hits, one header per cycle at an occupancy of 30, whose
+banks follow fixed or seeded shapes: alternating runs of 15, 16 and 20 in bank
+0 and elsewhere, two banks hot in turn, shares of 5/9 and 2/3 in bank 0,
+bursts of two thirds inside random traffic, runs of 14 to 16 amid
+round-robin traffic, and streams found near a lead of 12. A predictor written
+from the specification's text computes the banks' backlogs from the issue
+cycles, holds S1 where they add up to 16 or more, and gives the held cycles
+before every lookup. It is first checked against the three examples of the
+text. The test fails at the first lookup whose held cycles differ from the
+prediction, when the slice is held while no bank leads by more than 11
+lookups, when a stretch with a lead of 16 or more is not held, and when a
+repeating shape with a share above one half runs below its pass line. On
+seeds 1 to 4 under both simulators every lookup of every shape matched the
+prediction (for example 125 held cycles for alternating runs of 16, 1,321 for
+the 2/3 share and 0 for alternating runs of 15).
 
 =============================================== =============== ===============
 Item                                            Required        Measured

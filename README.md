@@ -121,6 +121,7 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | throughput, half the lookups in one array bank, occupancy 30 cycles | 1 request per cycle | 1.0000 | `make test-top_throughput` |
 | throughput, two thirds of the lookups in one array bank, occupancy 30 cycles | 1 request per cycle | 0.7499, known issue | `make test-top_throughput_bank` |
 | throughput, every set in one array bank, occupancy 34 cycles | 1 request per cycle | 0.5000, known issue | `make test-top_throughput_bank` |
+| write-buffer hold, 18 streams that load one bank more than the others | held cycles as the specification's rule gives them | every lookup as predicted, seeds 1 and 2 | `make test-top_throughput_hold` |
 | storm, worst request completion | 4,000 cycles with acks within 200 | 531 cycles (one set), 524 cycles (one bank, retry queue full), PACE 8 | `make test-top_storm` |
 | compression, region size 8, 32,768 private blocks | no directory-induced invalidation | 0 | `make test-top_compress` |
 | compression, block-only mode, same trace | some | 16,384 | `make test-top_compress` |
