@@ -183,8 +183,9 @@ reads, and once it has filled the buffer this sets its rate, whatever the
 depth. Each issue then has two lookups in flight and needs three free slots.
 The one in S5 is captured in the issue cycle while the read stops the drain,
 so the stream brings the buffer down to two free slots. In the lookup
-testbench a stream of 48 such lookups runs at 0.60 lookups per cycle, because
-the first 16 issue back to back into the empty buffer.
+testbench (``make test-lookup_unit``) a stream of 48 such lookups runs at 0.60
+lookups per cycle, because the first 16 issue back to back into the empty
+buffer.
 
 Note that at least two slots are always free, so the buffer never holds more
 than 14 records. Free slots fall only by captures, one per cycle, so going from

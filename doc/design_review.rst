@@ -869,9 +869,9 @@ the documents alone, like the plan.
        which leaves 3 cycles. D11 gives the case in which it waits longer.
      - ``top_ecc``, ``top_ecc_random``, ``lookup_unit``
    * - D3
-     - Holds remain at 16 records. A run of 16 lookups in one bank holds
-       request in for a cycle, and a shorter run can after other runs have
-       left records waiting.
+     - Holds remain at 16 records. A run of 16 lookups in one bank, with no
+       other backlog, holds request in for a cycle, and a shorter run can
+       after other runs have left records waiting.
      - minor
      - Accepted. The interface specification, section "Performance", gives
        the hold by the backlogs of the banks. Traffic that keeps more than
@@ -932,10 +932,9 @@ the documents alone, like the plan.
 Bank share of conflict-free traffic
 -----------------------------------
 
-Streams of conflict-free GetS with LLC hits were run with more of their
-lookups in one array bank than in the others, and the write-buffer hold was
-worked through for them from the RTL. The RTL is unchanged. The interface
-specification, section "Performance", now states the hold and the rate.
+This part covers conflict-free traffic that loads one array bank more than the
+others. It leaves the RTL unchanged. The interface specification, section
+"Performance", states the write-buffer hold and the rate.
 
 .. list-table::
    :header-rows: 1
@@ -948,10 +947,11 @@ specification, section "Performance", now states the hold and the rate.
      - Covered by
    * - D9
      - A stream with two thirds of its lookups in bank 0 (runs of two in bank
-       0, each followed by one lookup in bank 1, 2 or 3 in turn) ran at 0.75
+       0, each followed by one lookup in bank 1, 2 or 3 in turn) runs at 0.75
        requests per cycle. Every share above one half misses the
-       requirement's one request per cycle, while the documents listed only
-       the stream whose sets all fall in one bank.
+       requirement's one request per cycle, and so does traffic with half of
+       its lookups in one bank when that bank leads the others by more than
+       11 lookups over a stretch.
      - major
      - None within the architecture. A way bank is a single-port macro, every
        lookup reads its bank at S1 and writes it later through the shared
@@ -967,21 +967,18 @@ specification, section "Performance", now states the hold and the rate.
        of such traffic, and the README lists it as a known issue.
      - ``top_throughput`` (half and two thirds of the lookups in bank 0, and
        the one-bank stream), ``top_throughput_bank`` (two thirds, three
-       quarters, eight ninths and all of them in bank 0 against the
-       requirement, known issue)
+       quarters, eight ninths, alternating runs of 20 and all of the lookups
+       in bank 0 against the requirement, known issue)
    * - D10
-     - The directory array notes said that a run of up to 15 lookups in one
-       bank is never held, and the README said that traffic spread over the
-       banks runs at one request per cycle, as the interface specification
-       gave for all conflict-free traffic up to an occupancy of 64 cycles. A
-       run of 15 lookups in bank 0 amid round-robin traffic is held for two
-       cycles, and traffic with half of its lookups in bank 0, in alternating
-       runs of 32 in bank 0 and 32 in the other banks, runs at 0.79 requests
-       per cycle.
+     - A bound on the length of a run in one bank does not describe the
+       hold. A run of 15 lookups in bank 0 amid round-robin traffic is held
+       for two cycles, and traffic with half of its lookups in bank 0, in
+       alternating runs of 20 in bank 0 and 20 in the other banks, runs at
+       0.8894 requests per cycle.
      - minor
      - Documents only. The interface specification gives the hold by the
-       backlogs of the banks and states that S1 is never held while no bank
-       leads the others by more than 11 lookups over any stretch.
+       backlogs of the banks and the lead of 11 lookups below which S1 is
+       never held.
      - ``top_throughput_hold``
    * - D11
      - The harness flips bits of a set after 32 cycles without a decision to
@@ -993,6 +990,8 @@ specification, section "Performance", now states the hold and the rate.
        lasts.
      - minor
      - None. Listed in the README known issues. A record still buffered at
-       the injection would overwrite the flip, so the test would fail rather
-       than pass.
+       the injection would overwrite the flip. The lost body and key counts
+       of ``top_ecc_random`` would then fail, but its single-bit flips are
+       checked only through a nonzero ``CNT_CORR``, so such a loss could pass
+       unseen.
      - none

@@ -854,13 +854,13 @@ Lookup                           5 cycles, from issue (S1) to decision (S5)
 Request to first outbound flit   at most 8 cycles from the cycle request in accepts a
                                  one-flit request that meets no hold to the cycle its
                                  first message is valid on a free port
-Throughput                       min(1, 64 / occupancy) requests per cycle for
-                                 conflict-free traffic (requests that meet on no block
-                                 or region while in flight and cause no eviction),
-                                 less the cycles of the write-buffer hold. Traffic
-                                 that keeps a share f above 1/2 of its lookups in one
-                                 array bank is held often enough to run at
-                                 min(1 / (2 f), 64 / occupancy), which is half a
+Throughput                       one request in every cycle in which the write-buffer
+                                 hold lets S1 issue, and at most 64 / occupancy
+                                 requests per cycle, for conflict-free traffic
+                                 (requests that meet on no block or region while in
+                                 flight and cause no eviction). Traffic that keeps a
+                                 share f above 1/2 of its lookups in one array bank
+                                 runs at no more than 1 / (2 f), which is half a
                                  request per cycle when every set falls in one bank.
 Array bank rate                  every lookup that writes a new record takes two
                                  cycles of its bank, one for the read at S1 and one for
@@ -904,17 +904,19 @@ absorbed, and 16 hold S1 in the cycle after the 16th. Runs of 15 in bank 0,
 then in bank 1, then in bank 2 are absorbed as well, because each bank drains
 while the next one is read.
 
-In terms of the order of banks alone, S1 is never held while, over every
-stretch of consecutive lookups, no bank takes more than 11 lookups more than
-the other three banks together. A stretch in which one bank takes 12 to 15
-more can be held, depending on the banks of the lookups just before and after
-it, and a stretch in which it takes 16 or more is held at least once.
+In terms of the order of banks alone, S1 holds no lookup while no stretch of
+consecutive lookups, up to and including that lookup, gives one bank more than
+11 lookups more than the other three banks together. A stretch in which one
+bank takes 16 or more lookups more than the others is held at least once,
+before one of its lookups after the first or before the lookup that follows
+it. A lead of 12 to 15 can be held, depending on the banks of the lookups
+around the stretch.
 
-These rules count every lookup as writing ways of its set that no buffered
-record holds, as a lookup does whose entries no recent decision wrote. A record
-that rewrites every way of a buffered record of its set takes that record's
-place in the buffer, so its lookup costs the bank only its read (back-to-back
-extensions of one region entry, for example).
+These rules are for traffic in which every lookup writes one new record, as
+conflict-free requests do. A record that rewrites every way of a buffered
+record of its set takes that record's place in the buffer, so its lookup costs
+the bank only its read (back-to-back extensions of one region entry, for
+example).
 
 The throughput of a run is measured over a window that starts at the 500th
 decided request and spans a whole number of 64-request groups, ending at or
@@ -924,12 +926,13 @@ groups are used because at a fixed occupancy above 64 cycles the requests
 issue in bursts of 64, and a window cut inside a burst would misstate the
 rate. The occupancy is the mean over the same requests of (cycle of the
 tracker's retirement minus cycle of the request's issue into S1). The counting
-resolution is one request over the window's cycles, so the pass line is the
-rate that the rules above give, less 1 / window cycles. That rate is
-min(1, 64 / occupancy) for a stream in which no bank leads the others by more
-than 11 lookups over any stretch, and min(1 / (2 f), 64 / occupancy) for a
-stream that repeats one pattern of banks with a share f above 1/2 of its
-lookups in the busiest bank.
+resolution is one request over the window's cycles. The pass line is the rate
+that the write-buffer hold gives for the order of banks of the stream, at
+most 64 / occupancy, less 1 / window cycles. That rate is 1 for a stream in
+which no stretch gives one bank a lead of more than 11 lookups. For a stream
+that repeats runs of lookups in one bank, each followed by a single lookup in
+another bank, it is 1 / (2 f), where f is the share of that bank over the
+window.
 
 Request in is served in arrival order. A GetS, GetM or Upgrade waits at request
 in while every tracker is in use or promised to a request already accepted, and
