@@ -337,8 +337,12 @@ constexpr uint32_t kErrInfoZeroBits = 0xFFE0000Cu;
 // bank and can keep a record waiting longer.
 constexpr uint64_t kInjectQuietCycles = 32;
 
-// Array bank of a set, the XOR of the five 2-bit pairs of the set index
+// Array banks, and the bank of a set, the XOR of the five 2-bit pairs of the set index
+constexpr int kArrayBanks = 4;
 inline int bank_of(int set) { return (set ^ (set >> 2) ^ (set >> 4) ^ (set >> 6) ^ (set >> 8)) & 3; }
+
+// Regions that one stream may put in a set, one way short of the set so that nothing is evicted
+constexpr int kStreamRegionsPerSet = kWays - 1;
 
 // Requests decided at each end of a throughput run that lie outside its window
 constexpr size_t kWindowMargin = 500;

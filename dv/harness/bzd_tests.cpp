@@ -985,14 +985,10 @@ struct SweepPoint {
   // Ceiling of the target below the requirement's one request per cycle
   double ceiling = 1.0;
 
-  // Lookups in bank 0 before each single lookup in bank 1, 2 or 3, for runs in bank 0
+  // Lookups of each run in bank 0, and of the lookups in banks 1, 2 and 3 in turn that follow each run
   int run = 0;
+  int others = 1;
 };
-
-constexpr int kArrayBanks = 4;
-
-// Regions of one set that a stream may hold, one way short of the set so that nothing is evicted
-constexpr int kStreamRegionsPerSet = kWays - 1;
 
 // Requests of a random-set stream. A cycle lost now and then, as after a long run of requests to one bank, must
 // show in the window of nearly every seed.
@@ -1004,7 +1000,7 @@ double intended_share(const SweepPoint& point) {
     case SetChoice::OneBank:
       return 1.0;
     case SetChoice::BankRuns:
-      return static_cast<double>(point.run) / static_cast<double>(point.run + 1);
+      return static_cast<double>(point.run) / static_cast<double>(point.run + point.others);
     default:
       return 1.0 / kArrayBanks;
   }
@@ -1041,12 +1037,15 @@ bool throughput_point(uint64_t seed, const SweepPoint& point) {
   std::vector<int> regions(kSets, 0);
   auto next_set = [&](int issued) {
     if (point.sets == SetChoice::BankRuns) {
-      int group = issued / (point.run + 1);
-      int place = issued % (point.run + 1);
-      bool in_run = place < point.run;
-      const auto& order = bank_sets[static_cast<size_t>(in_run ? 0 : 1 + group % 3)];
-      size_t index = static_cast<size_t>(in_run ? group * point.run + place : group / 3);
-      return order[index % order.size()];
+      int group = issued / (point.run + point.others);
+      int place = issued % (point.run + point.others);
+      if (place < point.run) {
+        const auto& order = bank_sets[0];
+        return order[static_cast<size_t>(group * point.run + place) % order.size()];
+      }
+      int other = group * point.others + place - point.run;
+      const auto& order = bank_sets[static_cast<size_t>(1 + other % 3)];
+      return order[static_cast<size_t>(other / 3) % order.size()];
     }
     if (point.sets != SetChoice::Random) return sets[static_cast<size_t>(issued) % sets.size()];
     int set;
@@ -1151,6 +1150,7 @@ bool throughput_point(uint64_t seed, const SweepPoint& point) {
               " (%zu requests over %llu cycles)\n",
               point.name, point.compack_delay, occupancy, rate, target, pass_line, last - first,
               static_cast<unsigned long long>(window));
+
   // Share of the busiest bank over the requests the rate counts
   size_t counted = last - first;
   size_t busiest = static_cast<size_t>(
@@ -1174,13 +1174,19 @@ bool throughput_point(uint64_t seed, const SweepPoint& point) {
     env.fail("the stream was not conflict-free: it evicted or forwarded");
   }
 
-  // Hold a stream of fixed shape to its share, within one request either way. Sets drawn at random have none.
-  double expected_lookups = intended * static_cast<double>(counted);
-  double busiest_lookups = static_cast<double>(bank_lookups[busiest]);
-  if (point.sets != SetChoice::Random &&
-      (busiest_lookups > expected_lookups + 1.0 || busiest_lookups + 1.0 < expected_lookups)) {
-    env.fail(std::string(point.name) + ": busiest bank took " + std::to_string(share) +
-             " of the window's lookups, not " + std::to_string(intended));
+  // Hold a stream of fixed shape to the lookups that the shape puts in the busiest bank over the window, within one
+  // request either way. The count comes from the shape because a window that cuts a long run does not have the
+  // intended share. Sets drawn at random have no shape.
+  if (point.sets != SetChoice::Random) {
+    size_t expected_lookups = 0;
+    for (size_t index = first + 1; index <= last; ++index) {
+      if (bank_of(next_set(static_cast<int>(index))) == static_cast<int>(busiest)) ++expected_lookups;
+    }
+    size_t busiest_lookups = bank_lookups[busiest];
+    if (busiest_lookups > expected_lookups + 1 || busiest_lookups + 1 < expected_lookups) {
+      env.fail(std::string(point.name) + ": busiest bank took " + std::to_string(busiest_lookups) +
+               " of the window's lookups, not the " + std::to_string(expected_lookups) + " of the stream's shape");
+    }
   }
   if (rate < pass_line) {
     env.fail(std::string(point.name) + ": throughput " + std::to_string(rate) + " below the pass line " +
@@ -1215,6 +1221,7 @@ bool throughput_bank(uint64_t seed) {
       {"bank 0 share 2/3", 7, SetChoice::BankRuns, 4000, true, 1.0, 2},
       {"bank 0 share 3/4", 7, SetChoice::BankRuns, 4000, true, 1.0, 3},
       {"bank 0 share 8/9", 7, SetChoice::BankRuns, 4000, true, 1.0, 8},
+      {"bank 0 share 20/40", 7, SetChoice::BankRuns, 4000, true, 1.0, 20, 20},
       {"one-bank stream", 11, SetChoice::OneBank},
   };
 
