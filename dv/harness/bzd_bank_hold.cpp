@@ -19,7 +19,6 @@ namespace bzd {
 
 namespace {
 
-constexpr int kBanks = 4;
 constexpr int kStreamLength = 4000;
 
 // Backlog sum that holds S1, and the lead of one bank that never holds it or always does
@@ -32,9 +31,6 @@ constexpr size_t kDrainDelay = 5;
 
 // Trackers, which bound the rate at high occupancy
 constexpr double kTrackers = 64.0;
-
-// Regions of one set that a stream may use, one way short of the set so that nothing is evicted
-constexpr int kRegionsPerSet = kWays - 1;
 
 // Backlog of one bank, the largest excess over every stretch that ends in the previous cycle of the bank's lookups
 // in the stretch over the cycles of the stretch, from its sixth on, in which S1 does not read the bank. The bank
@@ -60,7 +56,7 @@ std::vector<uint64_t> predict_issues(const std::vector<int>& banks) {
   issues.reserve(banks.size());
   for (uint64_t cycle = 0; issues.size() < banks.size(); ++cycle) {
     int total = 0;
-    for (int bank = 0; bank < kBanks; ++bank) total += backlog_of(reads, bank);
+    for (int bank = 0; bank < kArrayBanks; ++bank) total += backlog_of(reads, bank);
     if (total < kHoldBacklog) {
       reads.push_back(banks[issues.size()]);
       issues.push_back(cycle);
@@ -90,6 +86,9 @@ struct Shape {
 
   // Share of bank 0 in a stream that repeats one pattern, or 0 for any other stream
   double share = 0.0;
+
+  // Bank 0 drains empty and then idles between long runs, so the rate that the share gives is only a ceiling
+  bool share_rate_is_ceiling = false;
 };
 
 // Banks other than the hot ones, in turn
@@ -101,19 +100,29 @@ struct Others {
 
 Others others_of(const std::vector<int>& hot) {
   Others others;
-  for (int bank = 0; bank < kBanks; ++bank) {
+  for (int bank = 0; bank < kArrayBanks; ++bank) {
     if (std::find(hot.begin(), hot.end(), bank) == hot.end()) others.banks.push_back(bank);
   }
   return others;
 }
 
-// Runs of R in bank 0 and R in the other banks in turn
-Shape alternating(int run) {
-  Shape shape{"alt_R" + std::to_string(run), {}};
+// Runs of R in bank 0, each followed by O lookups in the other banks in turn
+Shape alternating(int run, int other_lookups) {
+  std::string name = "alt_R" + std::to_string(run);
+  if (other_lookups != run) name += "_" + std::to_string(other_lookups);
+  Shape shape{name, {}};
   Others others = others_of({0});
   for (int index = 0; index < kStreamLength; ++index) {
-    shape.banks.push_back((index / run) % 2 == 0 ? 0 : others.take());
+    shape.banks.push_back(index % (run + other_lookups) < run ? 0 : others.take());
   }
+  shape.share = static_cast<double>(run) / static_cast<double>(run + other_lookups);
+  return shape;
+}
+
+// Runs of R in banks 0, 1, 2 and 3 in turn
+Shape bank_turns(int run) {
+  Shape shape{"bank_turn_R" + std::to_string(run), {}};
+  for (int index = 0; index < kStreamLength; ++index) shape.banks.push_back((index / run) % kArrayBanks);
   return shape;
 }
 
@@ -158,7 +167,7 @@ Shape bursts(int length, uint64_t seed) {
     if (offset >= 800 && offset < 800 + length) {
       shape.banks.push_back((offset - 800) % 3 != 2 ? 0 : 1 + static_cast<int>(value % 3));
     } else {
-      shape.banks.push_back(static_cast<int>(value % kBanks));
+      shape.banks.push_back(static_cast<int>(value % kArrayBanks));
     }
   }
   return shape;
@@ -174,7 +183,7 @@ Shape round_robin_with(const std::string& name, const std::vector<int>& inserted
       next = 1;
     } else {
       shape.banks.push_back(next);
-      next = (next + 1) % kBanks;
+      next = (next + 1) % kArrayBanks;
     }
   }
   return shape;
@@ -216,7 +225,10 @@ std::vector<int> join(const std::vector<std::vector<int>>& parts) {
 
 std::vector<Shape> all_shapes(uint64_t seed) {
   std::vector<Shape> shapes;
-  for (int run : {15, 16, 20}) shapes.push_back(alternating(run));
+  for (int run : {15, 16, 20}) shapes.push_back(alternating(run, run));
+  shapes.push_back(alternating(40, 30));
+  shapes.back().share_rate_is_ceiling = true;
+  shapes.push_back(bank_turns(15));
   shapes.push_back(two_bank(16));
   shapes.push_back(share(5, 9));
   shapes.push_back(share(2, 3));
@@ -243,7 +255,7 @@ std::vector<int> lead_sums(const std::vector<int>& banks, int bank) {
 // Largest lead of one bank over the other three together, over every stretch of the first N lookups
 int lead_of(const std::vector<int>& banks, size_t end) {
   int best = 0;
-  for (int bank = 0; bank < kBanks; ++bank) {
+  for (int bank = 0; bank < kArrayBanks; ++bank) {
     std::vector<int> sums = lead_sums(banks, bank);
     int lowest = 0;
     for (size_t index = 1; index <= end && index <= banks.size(); ++index) {
@@ -260,7 +272,7 @@ bool find_unheld_lead(const std::vector<int>& banks, const std::vector<uint64_t>
                       int& bank_out) {
   std::vector<uint64_t> held_sums(held.size() + 1, 0);
   for (size_t index = 0; index < held.size(); ++index) held_sums[index + 1] = held_sums[index] + held[index];
-  for (int bank = 0; bank < kBanks; ++bank) {
+  for (int bank = 0; bank < kArrayBanks; ++bank) {
     std::vector<int> sums = lead_sums(banks, bank);
 
     // Latest point at which each running sum was seen, offset so that every sum indexes from 0
@@ -336,9 +348,9 @@ bool run_shape(uint64_t seed, const Shape& shape) {
   if (!env.wait_ready() || !env.apply_start_mode()) return false;
 
   // Sets of each bank in a fixed order
-  std::vector<std::vector<int>> bank_sets(kBanks);
+  std::vector<std::vector<int>> bank_sets(kArrayBanks);
   for (int set = 0; set < kSets; ++set) bank_sets[static_cast<size_t>(bank_of(set))].push_back(set);
-  std::vector<size_t> bank_next(kBanks, 0);
+  std::vector<size_t> bank_next(kArrayBanks, 0);
   std::vector<int> regions(kSets, 0);
 
   // Issue cycle of every lookup, by stream index, from its decision
@@ -381,7 +393,7 @@ bool run_shape(uint64_t seed, const Shape& shape) {
       size_t bank = static_cast<size_t>(shape.banks[offered]);
       int set = bank_sets[bank][bank_next[bank]++ % bank_sets[bank].size()];
       int& count = regions[static_cast<size_t>(set)];
-      if (count >= kRegionsPerSet) {
+      if (count >= kStreamRegionsPerSet) {
         env.fail(shape.name + ": set " + std::to_string(set) + " ran out of regions");
         break;
       }
@@ -450,11 +462,12 @@ bool run_shape(uint64_t seed, const Shape& shape) {
   double occupancy = occupancy_sum / static_cast<double>(last - first + 1);
 
   int lead = lead_of(shape.banks, shape.banks.size());
-  std::printf("  %-14s seed %llu: lead %4d, held cycles predicted %4llu seen %4llu, first held before lookup %zu,"
+  std::string first_held_text = first_held ? std::to_string(first_held) : std::string("none");
+  std::printf("  %-14s seed %llu: lead %4d, held cycles predicted %4llu seen %4llu, first held before lookup %s,"
               " rate %.4f over %llu cycles, occupancy %.1f\n",
               shape.name.c_str(), static_cast<unsigned long long>(seed), lead,
               static_cast<unsigned long long>(predicted_total), static_cast<unsigned long long>(seen_total),
-              first_held, rate, static_cast<unsigned long long>(window), occupancy);
+              first_held_text.c_str(), rate, static_cast<unsigned long long>(window), occupancy);
 
   for (size_t index = 1; index < seen.size(); ++index) {
     if (seen[index] != predicted[index]) {
@@ -481,13 +494,23 @@ bool run_shape(uint64_t seed, const Shape& shape) {
              " and were never held");
   }
 
-  // Check the rate of a repeating pattern against its pass line, one request over the window below the figure
+  // Check the rate of a repeating pattern against the figure, allowing one request over the window. Short runs must
+  // reach it, long runs must not pass it.
   if (shape.share > 0.5) {
     double figure = std::min(1.0 / (2.0 * shape.share), kTrackers / occupancy);
-    double pass_line = figure - 1.0 / static_cast<double>(window);
-    std::printf("  %-14s rate %.4f, figure %.4f, pass line %.4f\n", shape.name.c_str(), rate, figure, pass_line);
-    if (rate < pass_line) {
-      env.fail(shape.name + ": rate " + std::to_string(rate) + " below the pass line " + std::to_string(pass_line));
+    double resolution = 1.0 / static_cast<double>(window);
+    if (shape.share_rate_is_ceiling) {
+      double ceiling = figure + resolution;
+      std::printf("  %-14s rate %.4f, figure %.4f, ceiling %.4f\n", shape.name.c_str(), rate, figure, ceiling);
+      if (rate > ceiling) {
+        env.fail(shape.name + ": rate " + std::to_string(rate) + " above the ceiling " + std::to_string(ceiling));
+      }
+    } else {
+      double pass_line = figure - resolution;
+      std::printf("  %-14s rate %.4f, figure %.4f, pass line %.4f\n", shape.name.c_str(), rate, figure, pass_line);
+      if (rate < pass_line) {
+        env.fail(shape.name + ": rate " + std::to_string(rate) + " below the pass line " + std::to_string(pass_line));
+      }
     }
   }
   bool ok = !env.failed();
