@@ -1188,6 +1188,19 @@ bool throughput_point(uint64_t seed, const SweepPoint& point) {
                " of the window's lookups, not the " + std::to_string(expected_lookups) + " of the stream's shape");
     }
   }
+
+  // Check the shape itself over whole repeats, so that it has the share its name gives
+  if (point.sets == SetChoice::BankRuns) {
+    int repeats = 3;
+    int in_bank0 = 0;
+    for (int index = 0; index < repeats * (point.run + point.others); ++index) {
+      if (bank_of(next_set(index)) == 0) ++in_bank0;
+    }
+    if (in_bank0 != repeats * point.run) {
+      env.fail(std::string(point.name) + ": " + std::to_string(in_bank0) + " lookups in bank 0 over " +
+               std::to_string(repeats) + " repeats of the shape, not " + std::to_string(repeats * point.run));
+    }
+  }
   if (rate < pass_line) {
     env.fail(std::string(point.name) + ": throughput " + std::to_string(rate) + " below the pass line " +
              std::to_string(pass_line));
