@@ -719,9 +719,10 @@ top_throughput         1 2        throughput sweep at occupancy 32, 60, 64, 96, 
                                   half and two thirds of the lookups in bank 0
                                   at the specification's rate (D9)
 top_throughput_bank    1          two thirds, three quarters, eight ninths and     fails, listed
-                                  all of the lookups in bank 0, each held to one
-                                  request per cycle (D9)
-top_throughput_hold    1 2        18 stream shapes that load one bank more than    passes
+                                  all of the lookups in bank 0, and alternating
+                                  runs of 20, each held to one request per cycle
+                                  (D9)
+top_throughput_hold    1 2        20 stream shapes that load one bank more than    passes
                                   the others, each held cycle by cycle to the
                                   write-buffer hold of the specification (D10)
 top_modes              1 2        register sequence: MODE write in the first       passes     
@@ -1474,40 +1475,47 @@ layout") and the gaps between decisions in its window. Neither random-set
 point loses a cycle in its window of 11,776 requests on seeds 1 and 2.
 
 The bank-share streams send 4,000 GetS, each for block 0 of a new region, in
-runs of ``n`` lookups in bank 0, each run followed by one lookup in bank 1, 2
-or 3 in turn, so that bank 0 takes a share ``n / (n + 1)`` of the lookups. The
-one-bank stream sends GetS and GetM in turn to the sets of bank 0. In
-``top_throughput`` the stream with half of its lookups in bank 0 is held to one
-request per cycle, the stream with two thirds to ``1 / (2 f)``, 0.75, and the
-one-bank stream to half a request per cycle. ``top_throughput_bank`` holds the
-streams with two thirds, three quarters and eight ninths of their lookups in
-bank 0, and the one-bank stream, to the requirement's one request per cycle.
-It runs every stream even after one has failed, so that each rate is printed.
-The streams miss that target today, so the test is a known issue.
+runs of ``n`` lookups in bank 0, each run followed by ``m`` lookups in banks
+1, 2 and 3 in turn, so that bank 0 takes a share ``n / (n + m)`` of the
+lookups. The one-bank stream sends GetS and GetM in turn to the sets of bank
+0. In ``top_throughput`` the stream with ``n`` and ``m`` of 1 is held to one
+request per cycle, the stream with ``n`` of 2 and ``m`` of 1 to the
+specification's 0.75, and the one-bank stream to half a request per cycle.
+``top_throughput_bank`` holds the streams with ``n`` of 2, 3 and 8 and ``m``
+of 1, the stream with ``n`` and ``m`` of 20, and the one-bank stream to the
+requirement's one request per cycle. It runs every stream even after one has
+failed, so that each rate is printed. The streams miss that target, so the
+test is a known issue.
 
 Every point whose sets follow a fixed order, all but the two random-set
 points, counts the lookups of its busiest bank in the window and fails when
-they differ from the share of its shape by more than one request. A stream
-that drifted from its intended shape therefore cannot pass at a rate meant for
-another share.
+they differ by more than one request from the count that its shape puts
+there. A bank-share point also checks that three repeats of its shape put
+exactly ``3 n`` lookups in bank 0.
 
 ``top_throughput_hold`` checks the write-buffer hold of the interface
-specification, section "Performance", lookup by lookup. It drives 18 streams
+specification, section "Performance", lookup by lookup. It drives 20 streams
 of 4,000 GetS with LLC hits, one header per cycle at an occupancy of 30, whose
-banks follow fixed or seeded shapes: alternating runs of 15, 16 and 20 in bank
-0 and elsewhere, two banks hot in turn, shares of 5/9 and 2/3 in bank 0,
-bursts of two thirds inside random traffic, runs of 14 to 16 amid
-round-robin traffic, and streams found near a lead of 12. A predictor written
-from the specification's text computes the banks' backlogs from the issue
-cycles, holds S1 where they add up to 16 or more, and gives the held cycles
-before every lookup. It is first checked against the three examples of the
-text. The test fails at the first lookup whose held cycles differ from the
-prediction, when the slice is held while no bank leads by more than 11
-lookups, when a stretch with a lead of 16 or more is not held, and when a
-repeating shape with a share above one half runs below its pass line. On
-seeds 1 to 4 under both simulators every lookup of every shape matched the
-prediction (for example 125 held cycles for alternating runs of 16, 1,321 for
-the 2/3 share and 0 for alternating runs of 15).
+banks follow fixed or seeded shapes. Among them are alternating runs of 15, 16
+and 20 in bank 0 and elsewhere, runs of 40 in bank 0 followed by 30 elsewhere,
+runs of 15 in each bank in turn, two banks hot in turn, shares of 5/9 and 2/3
+in bank 0, bursts of two thirds inside random traffic and runs of 14 to 16
+amid round-robin traffic. Others have a largest lead of 12 or 13 next to a
+run of 11. A predictor written from the specification's text computes the
+banks' backlogs from the issue cycles, holds S1 where they add up to 16 or
+more, and gives the held cycles before every lookup. It is first checked
+against the three examples of the text. The test fails at the first lookup
+whose held cycles differ from the prediction, when the slice is held while no
+bank has led by more than 11 lookups, when a stretch with a lead of 16 or more
+is not held, when the 5/9 and 2/3 shapes, whose lookups outside bank 0 come
+one at a time, run below the pass line of ``1 / (2 f)``, and when the runs of
+40 and 30 run above that rate, their ceiling, by more than one request over
+the window. ``make
+test-top_throughput_hold SEEDS="1 2 3 4"`` matched every lookup of every shape
+under both simulators. It gave, for example, 125 held cycles for alternating
+runs of 16, 1,321 for the 2/3 share, 1,425 for runs of 40 and 30 (0.7371
+requests per cycle against a ceiling of 0.875), and none for alternating runs
+of 15 or for runs of 15 in each bank in turn.
 
 =============================================== =============== ===============
 Item                                            Required        Measured
@@ -1532,6 +1540,7 @@ one-bank stream, occupancy 34.0                 0.4998          0.5000
 bank 0 share 2/3 against the requirement        0.9997          0.7499
 bank 0 share 3/4 against the requirement        0.9998          0.6667
 bank 0 share 8/9 against the requirement        0.9998          0.5625
+runs of 20 and 20, against the requirement      0.9997          0.8894
 one-bank stream against the requirement         0.9998          0.5000
 longest acknowledgement delay, any test         511 cycles      448 cycles
 =============================================== =============== ===============

@@ -120,8 +120,9 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | throughput, sets drawn at random, occupancy about 30 and 58 cycles | 1 request per cycle | 1.0000 at occupancy 30.0 and 58.0 (11,776 requests in 11,776 cycles, from streams of 12,800) | `make test-top_throughput` |
 | throughput, half the lookups in one array bank, occupancy 30 cycles | 1 request per cycle | 1.0000 | `make test-top_throughput` |
 | throughput, two thirds of the lookups in one array bank, occupancy 30 cycles | 1 request per cycle | 0.7499, known issue | `make test-top_throughput_bank` |
+| throughput, alternating runs of 20 lookups in one array bank and 20 elsewhere, occupancy 30 cycles | 1 request per cycle | 0.8894, known issue | `make test-top_throughput_bank` |
 | throughput, every set in one array bank, occupancy 34 cycles | 1 request per cycle | 0.5000, known issue | `make test-top_throughput_bank` |
-| write-buffer hold, 18 streams that load one bank more than the others | held cycles as the specification's rule gives them | every lookup as predicted, seeds 1 and 2 | `make test-top_throughput_hold` |
+| write-buffer hold, streams that load one bank more than the others | held cycles of the hold rule (specification) | every lookup as predicted, seeds 1 and 2 | `make test-top_throughput_hold` |
 | storm, worst request completion | 4,000 cycles with acks within 200 | 531 cycles (one set), 524 cycles (one bank, retry queue full), PACE 8 | `make test-top_storm` |
 | compression, region size 8, 32,768 private blocks | no directory-induced invalidation | 0 | `make test-top_compress` |
 | compression, block-only mode, same trace | some | 16,384 | `make test-top_compress` |
@@ -178,35 +179,30 @@ the full results, and tools/README.rst names the tools that run each step.
 
 ## Known issues
 
-- Conflict-free traffic that keeps more than half of its lookups in one array
-  bank misses the requirement's one request per cycle. With a share f above
-  one half in the busiest bank it runs at 1/(2f) requests per cycle, and
-  traffic with half its lookups in one bank can still lose cycles when, over a
-  stretch, one bank takes more than 11 lookups more than the other three
-  together. `make test-top_throughput_bank` measured 0.7499 with two thirds of
-  the lookups in bank 0, 0.6667 with three quarters, 0.5625 with eight ninths
-  and 0.5000 with every set in bank 0, and `make test-top_throughput` measured
-  1.0000 with half of them in bank 0. Each way bank is a single-port macro.
-  Every lookup reads its bank at S1 and writes it later through the shared
-  write buffer, and reads come first, so each lookup takes two cycles of its
-  bank. No change within the architecture brings a one-bank stream to one
-  request per cycle (doc/design_review.rst, "Bank share of conflict-free
-  traffic"). The interface specification, section "Performance", gives the
-  rule, and `top_throughput_bank` is listed in `dv/known_issues.txt`.
+- Conflict-free traffic that loads one array bank more than the others misses
+  the requirement's one request per cycle. Each way bank is a single-port
+  macro, and every lookup reads its bank and later writes it, so the
+  write-buffer hold of the interface specification, section "Performance",
+  stops request in once one bank leads the others by more than 11 lookups over
+  a stretch, and a share f above one half in one bank gives at most 1/(2f).
+  `make test-top_throughput_bank` measured 0.7499 with two thirds of the
+  lookups in bank 0, 0.5625 with eight ninths, 0.8894 with alternating runs of
+  20 in bank 0 and 20 elsewhere (half of them in bank 0) and 0.5000 with every
+  set in bank 0. It is listed in `dv/known_issues.txt`. No change within the
+  architecture brings a one-bank stream to one request per cycle (design
+  review, "Bank share of conflict-free traffic").
 - The layout times each port from the first or last clock arrival of this
   tile's own tree at each corner. Skew between the clock roots of two tiles is
   not modelled (doc/timing.rst, "Layout").
 - The harness injects an ECC error into a set after 32 cycles without a
   decision to it (48 in random injection), on the assumption that the set's
   records have left the write buffer by then. A record waits at most 29 cycles
-  only while every lookup writes. Lookups that write nothing (parked or
+  while every lookup writes, but lookups that write nothing (parked or
   re-parked lookups, and Puts or hits that change nothing) read their bank
-  without taking a write slot, so a run of them stops that bank's drain for
-  as long as it lasts, and a record can then wait longer than the harness
-  does. This was found by reading the RTL and was not measured. No test is
-  known to meet such a run before an injection, and an overrun would show as a
-  test failure, not as a false pass, because the buffered record would
-  overwrite the flip.
+  without taking a write slot, so a run of them stops that bank's drain for as
+  long as it lasts. No test measures such a wait. A record still buffered would
+  overwrite the flip, and `top_ecc_random` checks its single-bit flips only
+  through a nonzero `CNT_CORR`, so it could miss one.
 - A Put waits behind a GetS, GetM or Upgrade that request in holds for a
   tracker credit, so its first flit can come later than 8 cycles while every
   tracker is in use (design review C7).
