@@ -480,8 +480,8 @@ bool run_shape(uint64_t seed, const Shape& shape) {
     }
   }
 
-  // Check the lead rules on the issue cycles seen
-  if (first_held && lead_of(shape.banks, first_held) <= kFreeLead) {
+  // Check the lead rules on the issue cycles seen. The lead counts the held lookup itself.
+  if (first_held && lead_of(shape.banks, first_held + 1) <= kFreeLead) {
     env.fail(shape.name + ": held before lookup " + std::to_string(first_held) + " with no bank more than " +
              std::to_string(kFreeLead) + " lookups ahead of the other three");
   }
