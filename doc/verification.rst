@@ -125,22 +125,21 @@ Stage times
 ^^^^^^^^^^^
 
 A clean ``.ci/run`` (a fresh clone, an empty home folder and an empty
-compiler cache, on 8 cores, with a layout sharing the machine for its first
-14 minutes) took 1,630 seconds, of which ``make ci`` took 1,621. Its stage
-table was:
+compiler cache, on 8 cores, with one two-job test build of the harness beside
+it) took 718 seconds, of which ``make ci`` took 714. Its stage table was:
 
 ============  ======  =====  =====  =======
 Stage         Result  Start  End    Seconds
 ============  ======  =====  =====  =======
-lint          PASS    1      88     87
-elab          PASS    1      8      7
-test          PASS    1      1,455  1,454
-coverage      PASS    1      787    786
-formal-ci     PASS    1      1,621  1,620
-mutants-ci    PASS    1,455  1,550  95
+lint          PASS    0      73     73
+elab          PASS    0      2      2
+test          PASS    0      630    630
+coverage      PASS    0      383    383
+formal-ci     PASS    0      618    618
+mutants-ci    PASS    630    714    84
 ============  ======  =====  =====  =======
 
-``make test`` gave 142 passed and 0 failed, with the two runs of
+``make test`` gave 146 passed and 0 failed, with the two runs of
 ``top_throughput_bank`` failing as its listed known issue, ``formal-ci`` passed every proof
 and caught every planted fault with three runs at a time, and ``mutants-ci``
 killed all 30 rows, each on the first simulator seed of its test. The proofs

@@ -141,7 +141,7 @@ Figures are from seed 1 under Verilator unless the target says otherwise.
 | layout at the layout size, run time | | synthesis 99 s, layout 1,297 s, equivalence 353 s (29 min 9 s) in one call on 8 shared cores | `make pnr` |
 | routed netlist equal to the RTL of its size | proved | proved (exit 0) in 353 s | `make pnr` |
 | no two trackers hold one block, each acknowledgement count reaches zero once | proved | proved by k-induction at the proof size; bounded at full size (13 and 12 cycles) | `make formal-ci` |
-| clean `.ci/run` on 8 cores | 30 minutes | 27 min 10 s (lint, elab, test, coverage, proofs and mutants), a layout sharing the machine for its first 14 minutes | `.ci/run` |
+| clean `.ci/run` on 8 cores | 30 minutes | 11 min 58 s (lint, elab, test, coverage, proofs and mutants) | `.ci/run` |
 | long random regression, 50 seeds each | passes | 500 of 500 runs passed in 1,572 s; longest acknowledgement delay 420 cycles, 432 with screening (doc/verification.rst) | `make regress` |
 | synthesized netlist, one top-level test | passes | top_directed passes under the simulator, equal to the RTL at every port | `make gls` |
 | synthesized netlist from X, control outputs after reset | known | 0 or 1 in every cycle of 800 after reset, four-state simulator run | `make gls` |
