@@ -183,8 +183,9 @@ the full results, and tools/README.rst names the tools that run each step.
   the requirement's one request per cycle. Each way bank is a single-port
   macro, and every lookup reads its bank and later writes it, so the
   write-buffer hold of the interface specification, section "Performance",
-  stops request in once one bank leads the others by more than 11 lookups over
-  a stretch, and a share f above one half in one bank gives at most 1/(2f).
+  can stop request in once one bank leads the others by more than 11 lookups
+  over a stretch, and does at a lead of 16. A share f above one half in one
+  bank gives at most 1/(2f).
   `make test-top_throughput_bank` measured 0.7499 with two thirds of the
   lookups in bank 0, 0.5625 with eight ninths, 0.8894 with alternating runs of
   20 in bank 0 and 20 elsewhere (half of them in bank 0) and 0.5000 with every
