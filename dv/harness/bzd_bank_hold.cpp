@@ -348,8 +348,7 @@ bool run_shape(uint64_t seed, const Shape& shape) {
   if (!env.wait_ready() || !env.apply_start_mode()) return false;
 
   // Sets of each bank in a fixed order
-  std::vector<std::vector<int>> bank_sets(kArrayBanks);
-  for (int set = 0; set < kSets; ++set) bank_sets[static_cast<size_t>(bank_of(set))].push_back(set);
+  std::vector<std::vector<int>> bank_sets = sets_by_bank();
   std::vector<size_t> bank_next(kArrayBanks, 0);
   std::vector<int> regions(kSets, 0);
 
@@ -446,10 +445,11 @@ bool run_shape(uint64_t seed, const Shape& shape) {
   }
 
   // Measure the rate over the throughput window and the occupancy over the same requests
-  size_t first = kWindowMargin - 1;
-  size_t last = first + (issued_at.size() - kWindowMargin - first) / kPoolRequests * kPoolRequests;
-  uint64_t window = issued_at[last] - issued_at[first];
-  double rate = static_cast<double>(last - first) / static_cast<double>(window);
+  ThroughputWindow measured_window = throughput_window(issued_at);
+  size_t first = measured_window.first;
+  size_t last = measured_window.last;
+  uint64_t window = measured_window.cycles;
+  double rate = measured_window.rate;
   double occupancy_sum = 0.0;
   for (size_t index = first; index <= last; ++index) {
     auto it = retired.find(addresses[index]);

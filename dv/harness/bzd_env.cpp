@@ -869,6 +869,21 @@ bool Env::apply_mode_write(const Mode& next, bool walk_running) {
 }
 
 // Write MODE and check the answer, the pending mode and the drain bit
+std::vector<std::vector<int>> sets_by_bank() {
+  std::vector<std::vector<int>> sets(kArrayBanks);
+  for (int set = 0; set < kSets; ++set) sets[static_cast<size_t>(bank_of(set))].push_back(set);
+  return sets;
+}
+
+ThroughputWindow throughput_window(const std::vector<uint64_t>& cycles) {
+  ThroughputWindow window;
+  window.first = kWindowMargin - 1;
+  window.last = window.first + (cycles.size() - kWindowMargin - window.first) / kPoolRequests * kPoolRequests;
+  window.cycles = cycles[window.last] - cycles[window.first];
+  window.rate = static_cast<double>(window.last - window.first) / static_cast<double>(window.cycles);
+  return window;
+}
+
 bool Env::write_mode(const Mode& next) {
   int failures_before = failures_;
   uint32_t value = mode_value(next);

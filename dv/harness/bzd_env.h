@@ -356,6 +356,21 @@ constexpr uint64_t kAcceptToRetire = 2;
 // Requests in a window are a whole number of tracker pools, since a fixed occupancy issues them in bursts
 constexpr size_t kPoolRequests = 64;
 
+// Sets of each array bank, in increasing order
+std::vector<std::vector<int>> sets_by_bank();
+
+// Throughput window of a run, as indices into its requests in decision order
+struct ThroughputWindow {
+  size_t first = 0;
+  size_t last = 0;
+  uint64_t cycles = 0;
+  double rate = 0.0;
+};
+
+// Window from the 500th decided request over whole pools of requests, ending at or before the 500th from last. The
+// cycles are those of decision or of issue, one per request, and there must be 2 * kWindowMargin + kPoolRequests.
+ThroughputWindow throughput_window(const std::vector<uint64_t>& cycles);
+
 // Codewords of one directory entry, as "Storage layout" of the array notes places them in a macro word
 enum class ArrayWord { KeyA, KeyB, Body };
 

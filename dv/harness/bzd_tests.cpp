@@ -1029,8 +1029,7 @@ bool throughput_point(uint64_t seed, const SweepPoint& point) {
   }
 
   // Sets of each bank in order, for runs in bank 0
-  std::array<std::vector<int>, kArrayBanks> bank_sets;
-  for (int set = 0; set < kSets; ++set) bank_sets[static_cast<size_t>(bank_of(set))].push_back(set);
+  std::vector<std::vector<int>> bank_sets = sets_by_bank();
 
   // Draw random sets from a generator of their own, so that the stream depends on the seed alone
   std::mt19937_64 draws(seed * 0x9E3779B97F4A7C15ull + static_cast<uint64_t>(point.compack_delay));
@@ -1106,10 +1105,13 @@ bool throughput_point(uint64_t seed, const SweepPoint& point) {
     env.fail("only " + std::to_string(decisions.size()) + " requests decided, too few for the window");
     return finish(env, point.name);
   }
-  size_t first = kWindowMargin - 1;
-  size_t last = first + (decisions.size() - kWindowMargin - first) / kPoolRequests * kPoolRequests;
-  uint64_t window = decisions[last].first - decisions[first].first;
-  double rate = static_cast<double>(last - first) / static_cast<double>(window);
+  std::vector<uint64_t> decision_cycles;
+  for (const auto& decision : decisions) decision_cycles.push_back(decision.first);
+  ThroughputWindow measured_window = throughput_window(decision_cycles);
+  size_t first = measured_window.first;
+  size_t last = measured_window.last;
+  uint64_t window = measured_window.cycles;
+  double rate = measured_window.rate;
   double occupancy_sum = 0.0;
   size_t measured = 0;
   for (size_t index = first; index <= last; ++index) {
